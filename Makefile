@@ -1,0 +1,73 @@
+# ============================================================================
+# Makefile : lint, test, elaboration, proofs and models
+# ============================================================================
+
+BUILD   ?= build
+TOP     := mln_dcls_top
+RTL_F   := rtl/mln_dcls_top.f
+JOBS    ?= $(shell nproc)
+
+include tools/tools.mk
+-include dv/top/top.mk
+
+.PHONY: all ci lint test elab formal model synth clean tools-check
+
+all: ci
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Tool presence: a missing tool fails the target
+# ----------------------------------------------------------------------------
+
+tools-check:
+	@for tool in $(TOOL_CHECK) verilator slang; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped build
+# ----------------------------------------------------------------------------
+
+lint: tools-check
+	verilator --lint-only -Wall -Wno-MULTITOP --top-module $(TOP) -f $(RTL_F) rtl/lint_waivers.vlt
+	slang --top $(TOP) -Weverything --error-limit 0 -f $(RTL_F)
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+
+elab: tools-check
+	@mkdir -p $(BUILD)/elab
+	$(SYN_ELAB) --top $(TOP) --lists $(BUILD)/elab/ -f $(RTL_F)
+
+# ----------------------------------------------------------------------------
+# Tests: every line of dv/tests.list; known issues listed in dv/known_fail.list
+# ----------------------------------------------------------------------------
+
+test: tools-check $(TOP_TEST_DEPS)
+	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	  SIM_RANDOM_INIT_MODULE="$(SIM_RANDOM_INIT_MODULE)" BUILD=$(BUILD) JOBS=$(JOBS) \
+	  bash dv/run_tests.sh dv/tests.list dv/known_fail.list $(ONLY)
+
+# ----------------------------------------------------------------------------
+# Proofs and protocol models
+# ----------------------------------------------------------------------------
+
+FORMAL_SBY := $(wildcard formal/*/*.sby)
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); \
+	  echo "proof $$name"; \
+	  sby -f -d $(BUILD)/formal/$$name $$sby > $(BUILD)/formal/$$name.log 2>&1 \
+	    || { tail -20 $(BUILD)/formal/$$name.log; echo "FAIL $$name"; exit 1; }; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$$name.log || { echo "FAIL $$name"; exit 1; }; \
+	done; echo "all proofs passed"
+
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+clean:
+	rm -rf $(BUILD)
