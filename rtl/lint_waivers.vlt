@@ -5,3 +5,6 @@
 
 // The package holds constants for every unit and for software; not all are used in each build
 lint_off -rule UNUSEDPARAM -file "*/mln_pkg.sv"
+
+// The encoder uses only the check masks, the decoder only the column table
+lint_off -rule UNUSEDPARAM -file "*/mln_secded_pkg.sv"

@@ -1,0 +1,21 @@
+// ============================================================================
+// mln_secded_enc.sv : (72,64) SECDED encoder
+// ============================================================================
+
+module mln_secded_enc
+  import mln_pkg::*;
+  import mln_secded_pkg::*;
+(
+    input  logic [ECC_DATA_W-1:0] data_i,
+    output logic [ECC_CODE_W-1:0] code_o
+);
+
+  logic [ECC_CHECK_W-1:0] check;
+
+  for (genvar i = 0; i < ECC_CHECK_W; i++) begin : g_check
+    assign check[i] = ^(data_i & SECDED_CHECK_MASK[i]);
+  end
+
+  assign code_o = {check, data_i};
+
+endmodule
