@@ -8,3 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*/mln_pkg.sv"
 
 // The encoder uses only the check masks, the decoder only the column table
 lint_off -rule UNUSEDPARAM -file "*/mln_secded_pkg.sv"
+
+// Address helpers of the package; each unit uses only some of them
+lint_off -rule UNUSEDSIGNAL -file "*/mln_pkg.sv"

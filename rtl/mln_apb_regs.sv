@@ -1,0 +1,462 @@
+// ============================================================================
+// mln_apb_regs.sv : APB4 register block
+// ============================================================================
+
+module mln_apb_regs
+  import mln_pkg::*;
+#(
+  parameter bit ROLLBACK_EN = 1'b0,
+  parameter bit SCRUBBER_EN = 1'b0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // APB4 slave
+  input  logic                    apb_psel_i,
+  input  logic                    apb_penable_i,
+  input  logic                    apb_pwrite_i,
+  input  logic [  APB_ADDR_W-1:0] apb_paddr_i,
+  input  logic [  APB_DATA_W-1:0] apb_pwdata_i,
+  input  logic [APB_DATA_W/8-1:0] apb_pstrb_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [             2:0] apb_pprot_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [  APB_DATA_W-1:0] apb_prdata_o,
+  output logic                    apb_pready_o,
+  output logic                    apb_pslverr_o,
+
+  // Pair and arbiter status
+  input mln_pair_status_t [NUM_PAIRS-1:0]      pair_regs_status_i,
+  input logic             [NUM_PAIRS-1:0]      arb_regs_demoted_i,
+  input logic             [NUM_PAIRS-1:0][3:0] arb_regs_tokens_i,
+  input logic             [NUM_PAIRS-1:0]      fcu_regs_irq_error_i,
+  input logic             [NUM_PAIRS-1:0]      fcu_regs_irq_fatal_i,
+
+  // Records and counters
+  input mln_record_t [NUM_PAIRS-1:0]                                            fcu_regs_head_i,
+  input logic        [NUM_PAIRS-1:0][$clog2(RECORD_DEPTH+1)-1:0]                fcu_regs_count_i,
+  input logic        [NUM_PAIRS-1:0][                       7:0]                fcu_regs_lost_i,
+  input logic        [NUM_PAIRS-1:0][             EVT_TYPES-1:0][COUNTER_W-1:0] fcu_regs_counter_i,
+
+  // Configuration and commands
+  output mln_cfg_t                       regs_cfg_o,
+  output mln_pair_ctrl_t [NUM_PAIRS-1:0] regs_pair_ctrl_o,
+  output logic           [NUM_PAIRS-1:0] regs_fcu_pop_o,
+  output logic           [NUM_PAIRS-1:0] regs_fcu_clear_o
+);
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam logic [APB_ADDR_W-1:0] REG_ID             = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD          = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_LO    = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_HI    = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_LO    = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_HI    = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_ARB_WEIGHT     = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_BUCKET         = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_RETRY_WINDOW   = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h02C;
+
+  // Pair blocks sit at 0x100 + 0x40 p
+  localparam int unsigned PAIR_OFFSET_W = 6;
+  localparam int unsigned PAIR_BLOCK_W  = APB_ADDR_W - PAIR_OFFSET_W - PAIR_W;
+  localparam logic [PAIR_BLOCK_W-1:0] PAIR_BLOCK = 4'h1;
+
+  localparam logic [PAIR_OFFSET_W-1:0] REG_PAIR_CTRL     = 6'h00;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_PAIR_STATUS   = 6'h04;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_STATUS = 6'h08;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_W0     = 6'h0C;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_W1     = 6'h10;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_W2     = 6'h14;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_POP    = 6'h18;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D4C_4E31;
+
+  localparam int unsigned WEIGHT_W   = 3;
+  localparam int unsigned WEIGHT_MAX = 4;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Register layouts
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [24:0] reserved_31_7;
+    logic [2:0]  num_pairs;
+    logic [1:0]  reserved_3_2;
+    logic        scrubber_en;
+    logic        rollback_en;
+  } mln_reg_build_t;
+
+  typedef struct packed {
+    logic [15:0] refill_period;
+    logic [11:0] reserved_15_4;
+    logic [3:0]  depth;
+  } mln_reg_bucket_t;
+
+  typedef struct packed {
+    logic [28:0] reserved_31_3;
+    logic        clr_counters;
+    logic        hold;
+    logic        reset;
+  } mln_reg_pair_ctrl_t;
+
+  typedef struct packed {
+    logic [12:0]     reserved_31_19;
+    logic            irq_fatal;
+    logic            irq_error;
+    logic            golden_unusable;
+    logic [3:0]      tokens;
+    logic [2:0]      reserved_11_9;
+    logic            demoted;
+    logic [1:0]      reserved_7_6;
+    logic [1:0]      retry_count;
+    logic            reserved_3;
+    mln_pair_state_e state;
+  } mln_reg_pair_status_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_31_16;
+    logic [7:0]  lost;
+    logic [4:0]  reserved_7_3;
+    logic [2:0]  count;
+  } mln_reg_record_status_t;
+
+  typedef struct packed {
+    logic [5:0]        reserved_31_26;
+    logic [PAIR_W-1:0] pair;
+    logic [2:0]        reserved_23_21;
+    logic [SET_W-1:0]  set;
+    logic [WAY_W-1:0]  way;
+    logic [7:0]        syndrome;
+    mln_event_e        kind;
+  } mln_reg_record_w0_t;
+
+  // ==========================================================================
+  // Transfer decode
+  // ==========================================================================
+
+  logic                     ready_q;
+  logic                     access;
+  logic                     pair_hit;
+  logic [       PAIR_W-1:0] pair_sel;
+  logic [PAIR_OFFSET_W-1:0] pair_offset;
+
+  // PREADY comes from a flop so it stays low through reset and its first edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign access      = apb_psel_i && apb_penable_i && ready_q;
+  assign pair_hit    = apb_paddr_i[APB_ADDR_W-1-:PAIR_BLOCK_W] == PAIR_BLOCK;
+  assign pair_sel    = apb_paddr_i[PAIR_OFFSET_W+:PAIR_W];
+  assign pair_offset = apb_paddr_i[PAIR_OFFSET_W-1:0];
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic [   ADDR_W-1:0]               device_base_q;
+  logic [   ADDR_W-1:0]               device_mask_q;
+  logic [NUM_PAIRS-1:0][WEIGHT_W-1:0] weight_q;
+  logic [          3:0]               bucket_depth_q;
+  logic [         15:0]               refill_period_q;
+  logic [         15:0]               retry_window_q;
+  logic [         15:0]               scrub_interval_q;
+  logic [NUM_PAIRS-1:0]               hold_q;
+  logic [NUM_PAIRS-1:0]               reset_req_q;
+  logic [NUM_PAIRS-1:0]               pop_q;
+  logic [NUM_PAIRS-1:0]               clear_q;
+
+  // ==========================================================================
+  // Read mux and access checks
+  // ==========================================================================
+
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  mapped;
+  logic                  writable;
+  logic                  legal;
+  logic                  strobe_full;
+  logic                  write_ok;
+  logic                  slave_error;
+
+  mln_reg_build_t                          build_word;
+  mln_reg_bucket_t                         bucket_word;
+  mln_reg_pair_ctrl_t                      ctrl_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mln_reg_bucket_t                         bucket_write;
+  mln_reg_pair_ctrl_t                      ctrl_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mln_reg_pair_status_t                    status_word;
+  mln_reg_record_status_t                  record_status_word;
+  mln_reg_record_w0_t                      record_w0_word;
+  logic                   [APB_DATA_W-1:0] weight_word;
+  logic                   [  WEIGHT_W-1:0] weight_field;
+  logic                                    weight_legal;
+  mln_record_t                             head;
+
+  assign head = fcu_regs_head_i[pair_sel];
+
+  always_comb begin
+    build_word             = '0;
+    build_word.rollback_en = ROLLBACK_EN;
+    build_word.scrubber_en = SCRUBBER_EN;
+    build_word.num_pairs   = 3'(NUM_PAIRS);
+
+    bucket_word               = '0;
+    bucket_word.depth         = bucket_depth_q;
+    bucket_word.refill_period = refill_period_q;
+    bucket_write              = mln_reg_bucket_t'(apb_pwdata_i);
+
+    weight_word  = '0;
+    weight_legal = 1'b1;
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      weight_word[4*p+:WEIGHT_W] = weight_q[p];
+      weight_field               = apb_pwdata_i[4*p+:WEIGHT_W];
+      if ((weight_field == '0) || (weight_field > WEIGHT_W'(WEIGHT_MAX))) begin
+        weight_legal = 1'b0;
+      end
+    end
+
+    ctrl_word      = '0;
+    ctrl_word.hold = hold_q[pair_sel];
+    ctrl_write     = mln_reg_pair_ctrl_t'(apb_pwdata_i);
+
+    status_word                 = '0;
+    status_word.state           = pair_regs_status_i[pair_sel].state;
+    status_word.retry_count     = pair_regs_status_i[pair_sel].retry_count;
+    status_word.demoted         = arb_regs_demoted_i[pair_sel];
+    status_word.tokens          = arb_regs_tokens_i[pair_sel];
+    status_word.golden_unusable = pair_regs_status_i[pair_sel].golden_unusable;
+    status_word.irq_error       = fcu_regs_irq_error_i[pair_sel];
+    status_word.irq_fatal       = fcu_regs_irq_fatal_i[pair_sel];
+
+    record_status_word       = '0;
+    record_status_word.count = 3'(fcu_regs_count_i[pair_sel]);
+    record_status_word.lost  = fcu_regs_lost_i[pair_sel];
+
+    record_w0_word          = '0;
+    record_w0_word.kind     = head.kind;
+    record_w0_word.syndrome = head.syndrome;
+    record_w0_word.way      = head.way;
+    record_w0_word.set      = head.set;
+    record_w0_word.pair     = head.pair;
+  end
+
+  always_comb begin
+    read_data = '0;
+    mapped    = 1'b1;
+    writable  = 1'b0;
+    legal     = 1'b1;
+
+    if (pair_hit) begin
+      if (pair_offset[PAIR_OFFSET_W-1]) begin
+        // COUNTER_k at 0x20 + 4k holds types 2k and 2k + 1
+        if (pair_offset[1:0] == 2'b00) begin
+          read_data = {
+            fcu_regs_counter_i[pair_sel][{pair_offset[4:2], 1'b1}],
+            fcu_regs_counter_i[pair_sel][{pair_offset[4:2], 1'b0}]
+          };
+        end else begin
+          mapped = 1'b0;
+        end
+      end else begin
+        case (pair_offset)
+          REG_PAIR_CTRL: begin
+            read_data = ctrl_word;
+            writable  = 1'b1;
+          end
+          REG_PAIR_STATUS:   read_data = status_word;
+          REG_RECORD_STATUS: read_data = record_status_word;
+          REG_RECORD_W0:     read_data = record_w0_word;
+          REG_RECORD_W1:     read_data = head.addr[31:0];
+          REG_RECORD_W2:     read_data = APB_DATA_W'(head.addr[ADDR_W-1:32]);
+          REG_RECORD_POP:    writable = 1'b1;
+          default:           mapped = 1'b0;
+        endcase
+      end
+    end else begin
+      case (apb_paddr_i)
+        REG_ID:    read_data = ID_VALUE;
+        REG_BUILD: read_data = build_word;
+        REG_DEV_BASE_LO: begin
+          read_data = device_base_q[31:0];
+          writable  = 1'b1;
+        end
+        REG_DEV_BASE_HI: begin
+          read_data = APB_DATA_W'(device_base_q[ADDR_W-1:32]);
+          writable  = 1'b1;
+        end
+        REG_DEV_MASK_LO: begin
+          read_data = device_mask_q[31:0];
+          writable  = 1'b1;
+        end
+        REG_DEV_MASK_HI: begin
+          read_data = APB_DATA_W'(device_mask_q[ADDR_W-1:32]);
+          writable  = 1'b1;
+        end
+        REG_ARB_WEIGHT: begin
+          read_data = weight_word;
+          writable  = 1'b1;
+          legal     = weight_legal;
+        end
+        REG_BUCKET: begin
+          read_data = bucket_word;
+          writable  = 1'b1;
+          legal     = (bucket_write.depth != '0) && (bucket_write.refill_period != '0);
+        end
+        REG_RETRY_WINDOW: begin
+          read_data = APB_DATA_W'(retry_window_q);
+          writable  = 1'b1;
+        end
+        REG_SCRUB_INTERVAL: begin
+          read_data = APB_DATA_W'(scrub_interval_q);
+          writable  = 1'b1;
+          legal     = apb_pwdata_i[15:0] != '0;
+        end
+        default:   mapped = 1'b0;
+      endcase
+    end
+  end
+
+  assign strobe_full = apb_pstrb_i == '1;
+  assign write_ok = access && apb_pwrite_i && mapped && writable && strobe_full && legal;
+  assign slave_error = access && !(mapped && (!apb_pwrite_i || (writable && strobe_full && legal)));
+
+  // ==========================================================================
+  // Configuration writes
+  // ==========================================================================
+
+  logic global_write;
+
+  assign global_write = write_ok && !pair_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_base_q <= DEVICE_BASE_RESET;
+    end else if (global_write && (apb_paddr_i == REG_DEV_BASE_LO)) begin
+      device_base_q[31:0] <= apb_pwdata_i;
+    end else if (global_write && (apb_paddr_i == REG_DEV_BASE_HI)) begin
+      device_base_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_mask_q <= DEVICE_MASK_RESET;
+    end else if (global_write && (apb_paddr_i == REG_DEV_MASK_LO)) begin
+      device_mask_q[31:0] <= apb_pwdata_i;
+    end else if (global_write && (apb_paddr_i == REG_DEV_MASK_HI)) begin
+      device_mask_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+        weight_q[p] <= WEIGHT_RESET;
+      end
+    end else if (global_write && (apb_paddr_i == REG_ARB_WEIGHT)) begin
+      for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+        weight_q[p] <= apb_pwdata_i[4*p+:WEIGHT_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_depth_q  <= BUCKET_DEPTH_RESET;
+      refill_period_q <= REFILL_PERIOD_RESET;
+    end else if (global_write && (apb_paddr_i == REG_BUCKET)) begin
+      bucket_depth_q  <= bucket_write.depth;
+      refill_period_q <= bucket_write.refill_period;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_window_q <= RETRY_WINDOW_RESET;
+    end else if (global_write && (apb_paddr_i == REG_RETRY_WINDOW)) begin
+      retry_window_q <= apb_pwdata_i[15:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_interval_q <= SCRUB_INTERVAL_RESET;
+    end else if (global_write && (apb_paddr_i == REG_SCRUB_INTERVAL)) begin
+      scrub_interval_q <= apb_pwdata_i[15:0];
+    end
+  end
+
+  // ==========================================================================
+  // Pair commands
+  // ==========================================================================
+
+  logic [NUM_PAIRS-1:0] ctrl_write_en;
+  logic [NUM_PAIRS-1:0] pop_write_en;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair_cmd
+    localparam logic [PAIR_W-1:0] PAIR_INDEX = p;
+
+    assign ctrl_write_en[p] = write_ok && pair_hit && (pair_sel == PAIR_INDEX)
+                              && (pair_offset == REG_PAIR_CTRL);
+    assign pop_write_en[p]  = write_ok && pair_hit && (pair_sel == PAIR_INDEX)
+                              && (pair_offset == REG_RECORD_POP);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[p] <= 1'b0;
+      end else if (ctrl_write_en[p]) begin
+        hold_q[p] <= ctrl_write.hold;
+      end
+    end
+
+    // Command pulses are registered, so they act one cycle after the access
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reset_req_q[p] <= 1'b0;
+        clear_q[p]     <= 1'b0;
+        pop_q[p]       <= 1'b0;
+      end else begin
+        reset_req_q[p] <= ctrl_write_en[p] && ctrl_write.reset;
+        clear_q[p]     <= ctrl_write_en[p] && ctrl_write.clr_counters;
+        pop_q[p]       <= pop_write_en[p];
+      end
+    end
+
+    assign regs_pair_ctrl_o[p].reset_req = reset_req_q[p];
+    assign regs_pair_ctrl_o[p].hold      = hold_q[p];
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    regs_cfg_o                = '0;
+    regs_cfg_o.device_base    = device_base_q;
+    regs_cfg_o.device_mask    = device_mask_q;
+    regs_cfg_o.weight         = weight_q;
+    regs_cfg_o.bucket_depth   = bucket_depth_q;
+    regs_cfg_o.refill_period  = refill_period_q;
+    regs_cfg_o.retry_window   = retry_window_q;
+    regs_cfg_o.scrub_interval = scrub_interval_q;
+  end
+
+  assign regs_fcu_pop_o   = pop_q;
+  assign regs_fcu_clear_o = clear_q;
+
+  assign apb_prdata_o  = (access && !apb_pwrite_i) ? read_data : '0;
+  assign apb_pready_o  = ready_q;
+  assign apb_pslverr_o = slave_error;
+
+endmodule
