@@ -1,0 +1,6 @@
+rtl/mln_pkg.sv
+rtl/mln_token_bucket.sv
+rtl/mln_fill_arbiter.sv
+rtl/mln_fill_arbiter_checker.sv
+dv/arbiter/mln_arbiter_model_pkg.sv
+dv/arbiter/mln_arbiter_tb.sv

@@ -1,0 +1,301 @@
+// ============================================================================
+// mln_arbiter_formal.sv : proof harness for the arbiter and master
+// ============================================================================
+
+module mln_arbiter_formal
+  import mln_pkg::*;
+(
+  input logic                                      clk_i,
+  input logic                                      rst_ni,
+  input mln_cfg_t                                  cfg_i,
+  input logic        [NUM_PAIRS-1:0]               pair_arb_run_i,
+  input logic        [NUM_PAIRS-1:0]               pair_arb_clear_i,
+  input mln_rd_req_t [NUM_PAIRS-1:0][RD_SRC_N-1:0] pair_arb_rd_req_i,
+  input logic        [NUM_PAIRS-1:0][         1:0] pair_arb_token_take_i,
+  input mln_wr_req_t [NUM_PAIRS-1:0]               pair_axi_wr_req_i,
+  input logic                                      axi_aw_ready_i,
+  input logic                                      axi_w_ready_i,
+  input mln_axi_b_t                                axi_b_i,
+  input logic                                      axi_ar_ready_i,
+  input mln_axi_r_t                                axi_r_i
+);
+
+  localparam int unsigned READ_IDS = NUM_PAIRS * (1 << AXI_KIND_W);
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic          [NUM_PAIRS-1:0][RD_SRC_N-1:0] arb_pair_grant;
+  mln_rd_issue_t                               arb_axi_rd;
+  logic                                        axi_arb_ar_free;
+  logic          [NUM_PAIRS-1:0]               axi_arb_rd_done;
+  logic          [NUM_PAIRS-1:0]               arb_pair_overdraw;
+  logic          [NUM_PAIRS-1:0]               arb_regs_demoted;
+  logic          [NUM_PAIRS-1:0][         3:0] arb_regs_tokens;
+  mln_rd_rsp_t   [NUM_PAIRS-1:0]               axi_pair_rd_rsp;
+  logic          [NUM_PAIRS-1:0]               axi_pair_wr_ready;
+  mln_wr_rsp_t   [NUM_PAIRS-1:0]               axi_pair_wr_rsp;
+  mln_axi_ax_t                                 axi_aw;
+  mln_axi_w_t                                  axi_w;
+  logic                                        axi_b_ready;
+  mln_axi_ax_t                                 axi_ar;
+  logic                                        axi_r_ready;
+
+  mln_fill_arbiter u_fill_arbiter (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .cfg_i                (cfg_i),
+    .pair_arb_run_i       (pair_arb_run_i),
+    .pair_arb_clear_i     (pair_arb_clear_i),
+    .pair_arb_rd_req_i    (pair_arb_rd_req_i),
+    .arb_pair_grant_o     (arb_pair_grant),
+    .arb_axi_rd_o         (arb_axi_rd),
+    .axi_arb_ar_free_i    (axi_arb_ar_free),
+    .axi_arb_rd_done_i    (axi_arb_rd_done),
+    .pair_arb_token_take_i(pair_arb_token_take_i),
+    .arb_pair_overdraw_o  (arb_pair_overdraw),
+    .arb_regs_demoted_o   (arb_regs_demoted),
+    .arb_regs_tokens_o    (arb_regs_tokens)
+  );
+
+  mln_axi_master u_axi_master (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .arb_axi_rd_i       (arb_axi_rd),
+    .axi_arb_ar_free_o  (axi_arb_ar_free),
+    .axi_arb_rd_done_o  (axi_arb_rd_done),
+    .axi_pair_rd_rsp_o  (axi_pair_rd_rsp),
+    .pair_axi_wr_req_i  (pair_axi_wr_req_i),
+    .axi_pair_wr_ready_o(axi_pair_wr_ready),
+    .axi_pair_wr_rsp_o  (axi_pair_wr_rsp),
+    .axi_aw_o           (axi_aw),
+    .axi_aw_ready_i     (axi_aw_ready_i),
+    .axi_w_o            (axi_w),
+    .axi_w_ready_i      (axi_w_ready_i),
+    .axi_b_i            (axi_b_i),
+    .axi_b_ready_o      (axi_b_ready),
+    .axi_ar_o           (axi_ar),
+    .axi_ar_ready_i     (axi_ar_ready_i),
+    .axi_r_i            (axi_r_i),
+    .axi_r_ready_o      (axi_r_ready)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // Reads granted and not yet completed, by ID
+  logic [READ_IDS-1:0] outstanding_q;
+  logic                started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+
+    // Legal register values
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      assume ((cfg_i.weight[pair] >= 3'd1) && (cfg_i.weight[pair] <= 3'd4));
+    end
+    assume (cfg_i.bucket_depth != '0);
+    assume (cfg_i.refill_period != '0);
+
+    // A source does not request while its own read is outstanding, and the
+    // L2 answers only reads that were issued
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unsigned source = 0; source < RD_SRC_N; source++) begin
+        if (outstanding_q[pair*4+source]) begin
+          assume (!pair_arb_rd_req_i[pair][source].valid);
+        end
+      end
+    end
+    if (axi_r_i.valid) begin
+      assume (outstanding_q[axi_r_i.id]);
+    end
+
+    // Stores are naturally aligned
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      assume ((pair_axi_wr_req_i[pair].addr[2:0] & ((3'd1 << pair_axi_wr_req_i[pair].size) - 3'd1)) == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned id = 0; id < READ_IDS; id++) begin
+        if (arb_axi_rd.valid && (arb_axi_rd.id == AXI_ID_W'(id))) begin
+          outstanding_q[id] <= 1'b1;
+        end else if (axi_r_i.valid && axi_r_ready && axi_r_i.last && (axi_r_i.id == AXI_ID_W'(id))) begin
+          outstanding_q[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  logic [NUM_PAIRS-1:0]      requesting;
+  logic [NUM_PAIRS-1:0]      waiting;
+  logic [NUM_PAIRS-1:0]      granted;
+  logic                      grant_any;
+  logic [NUM_PAIRS-1:0][2:0] others_granted_q;
+  logic [NUM_PAIRS-1:0][1:0] flight;
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      requesting[pair] = pair_arb_run_i[pair] && (pair_arb_rd_req_i[pair][0].valid ||
+                                                  pair_arb_rd_req_i[pair][1].valid ||
+                                                  pair_arb_rd_req_i[pair][2].valid);
+      waiting[pair] = requesting[pair] && !u_fill_arbiter.demoted[pair];
+      granted[pair] = arb_pair_grant[pair] != '0;
+      flight[pair]     = 2'(outstanding_q[pair*4]) + 2'(outstanding_q[pair*4+1]) +
+                         2'(outstanding_q[pair*4+2]);
+    end
+    grant_any = granted != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_granted_q <= '0;
+    end else begin
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (!waiting[pair] || granted[pair]) begin
+          others_granted_q[pair] <= '0;
+        end else if (grant_any && (others_granted_q[pair] != 3'd7)) begin
+          others_granted_q[pair] <= others_granted_q[pair] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Store accepted and still owed on AW or W
+  logic                     store_accept;
+  logic        [PAIR_W-1:0] store_pair;
+  logic                     aw_owed_q;
+  logic                     w_owed_q;
+  mln_wr_req_t              store_q;
+  logic        [PAIR_W-1:0] store_pair_q;
+
+  always_comb begin
+    store_accept = 1'b0;
+    store_pair   = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (pair_axi_wr_req_i[pair].valid && axi_pair_wr_ready[pair]) begin
+        store_accept = 1'b1;
+        store_pair   = PAIR_W'(pair);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_owed_q    <= 1'b0;
+      w_owed_q     <= 1'b0;
+      store_q      <= '0;
+      store_pair_q <= '0;
+    end else begin
+      if (store_accept) begin
+        store_q      <= pair_axi_wr_req_i[store_pair];
+        store_pair_q <= store_pair;
+      end
+      if (store_accept || (axi_aw.valid && axi_aw_ready_i)) begin
+        aw_owed_q <= store_accept;
+      end
+      if (store_accept || (axi_w.valid && axi_w_ready_i)) begin
+        w_owed_q <= store_accept;
+      end
+    end
+  end
+
+  // AR register loads only from a grant; remember the pair state at the grant
+  logic                 ar_from_grant_q;
+  logic [NUM_PAIRS-1:0] run_at_grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_from_grant_q <= 1'b0;
+      run_at_grant_q  <= '0;
+    end else if (grant_any) begin
+      ar_from_grant_q <= 1'b1;
+      run_at_grant_q  <= pair_arb_run_i;
+    end else if (axi_ar.valid && axi_ar_ready_i) begin
+      ar_from_grant_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_ni) begin
+      // Grants
+      assert ((arb_pair_grant & (arb_pair_grant - 1'b1)) == '0);
+      assert (!grant_any || axi_arb_ar_free);
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        assert (!granted[pair] || pair_arb_run_i[pair]);
+        assert (!(grant_any && waiting[pair] && !granted[pair]) || (others_granted_q[pair] < 3'd3));
+        assert (!(granted[pair] && u_fill_arbiter.demoted[pair]) || (flight[pair] == '0));
+        assert (!(granted[pair] && u_fill_arbiter.demoted[pair]) || (waiting == '0));
+      end
+
+      // AR only for a read granted to a pair in RUN
+      if (axi_ar.valid) begin
+        assert (ar_from_grant_q);
+        assert (run_at_grant_q[axi_ar.id[AXI_ID_W-1:AXI_KIND_W]]);
+      end
+
+      // AW and W only for the store that was offered, in the same order
+      if (axi_aw.valid) begin
+        assert (aw_owed_q);
+        assert (axi_aw.id == {store_pair_q, AXI_KIND_W'(WR_KIND_STORE)});
+        assert (axi_aw.addr == store_q.addr);
+        assert (axi_aw.size == {1'b0, store_q.size});
+        assert (axi_aw.len == '0);
+      end
+      if (axi_w.valid) begin
+        assert (w_owed_q);
+        assert (axi_w.last);
+        for (int unsigned lane = 0; lane < AXI_STRB_W; lane++) begin
+          if (axi_w.strb[lane]) begin
+            assert (lane >= 32'(store_q.addr[3:0]));
+            assert (lane < 32'(store_q.addr[3:0]) + (32'd1 << store_q.size));
+            assert (axi_w.data[8*lane+:8] == store_q.data[8*(lane%8)+:8]);
+          end else begin
+            assert (!((lane >= 32'(store_q.addr[3:0])) &&
+                      (lane < 32'(store_q.addr[3:0]) + (32'd1 << store_q.size))));
+          end
+        end
+      end
+      if (store_accept) begin
+        assert (!aw_owed_q || (axi_aw.valid && axi_aw_ready_i));
+        assert (!w_owed_q || (axi_w.valid && axi_w_ready_i));
+      end
+
+      // Inductive strengthening
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        assert (32'(u_fill_arbiter.wait_q[pair]) == 32'(others_granted_q[pair]));
+        assert (u_fill_arbiter.flight_q[pair] == flight[pair]);
+        assert (!outstanding_q[pair*4+3]);
+      end
+      assert (aw_owed_q == axi_aw.valid);
+      assert (w_owed_q == axi_w.valid);
+      assert (ar_from_grant_q == axi_ar.valid);
+      assert ((u_fill_arbiter.wait_q[0] == 2'd3) + (u_fill_arbiter.wait_q[1] == 2'd3) +
+              (u_fill_arbiter.wait_q[2] == 2'd3) + (u_fill_arbiter.wait_q[3] == 2'd3) <= 1);
+      assert ((u_fill_arbiter.wait_q[0] >= 2'd2) + (u_fill_arbiter.wait_q[1] >= 2'd2) +
+              (u_fill_arbiter.wait_q[2] >= 2'd2) + (u_fill_arbiter.wait_q[3] >= 2'd2) <= 2);
+      assert ((u_fill_arbiter.wait_q[0] >= 2'd1) + (u_fill_arbiter.wait_q[1] >= 2'd1) +
+              (u_fill_arbiter.wait_q[2] >= 2'd1) + (u_fill_arbiter.wait_q[3] >= 2'd1) <= 3);
+    end
+  end
+
+endmodule

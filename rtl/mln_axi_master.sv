@@ -1,0 +1,264 @@
+// ============================================================================
+// mln_axi_master.sv : shared AXI4 read and write master
+// ============================================================================
+
+module mln_axi_master
+  import mln_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Reads from the fill arbiter
+  input  mln_rd_issue_t                 arb_axi_rd_i,
+  output logic                          axi_arb_ar_free_o,
+  output logic          [NUM_PAIRS-1:0] axi_arb_rd_done_o,
+  output mln_rd_rsp_t   [NUM_PAIRS-1:0] axi_pair_rd_rsp_o,
+
+  // Stores from the pairs
+  input  mln_wr_req_t [NUM_PAIRS-1:0] pair_axi_wr_req_i,
+  output logic        [NUM_PAIRS-1:0] axi_pair_wr_ready_o,
+  output mln_wr_rsp_t [NUM_PAIRS-1:0] axi_pair_wr_rsp_o,
+
+  // AXI4
+  output mln_axi_ax_t axi_aw_o,
+  input  logic        axi_aw_ready_i,
+  output mln_axi_w_t  axi_w_o,
+  input  logic        axi_w_ready_i,
+  input  mln_axi_b_t  axi_b_i,
+  output logic        axi_b_ready_o,
+  output mln_axi_ax_t axi_ar_o,
+  input  logic        axi_ar_ready_i,
+  input  mln_axi_r_t  axi_r_i,
+  output logic        axi_r_ready_o
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam logic [AXI_LEN_W-1:0]  LEN_FILL   = AXI_LEN_W'(FILL_BEATS - 1);
+  localparam logic [AXI_LEN_W-1:0]  LEN_SINGLE = '0;
+  localparam logic [2:0]            SIZE_BEAT  = 3'($clog2(AXI_STRB_W));
+  localparam logic [2:0]            PROT_INSTR = 3'b100;
+  localparam logic [2:0]            PROT_DATA  = 3'b000;
+  localparam int unsigned           LANE_W     = $clog2(AXI_STRB_W);
+
+  // Byte strobes of one store before the shift to its address
+  localparam logic [AXI_STRB_W-1:0] MASK_1     = AXI_STRB_W'('h01);
+  localparam logic [AXI_STRB_W-1:0] MASK_2     = AXI_STRB_W'('h03);
+  localparam logic [AXI_STRB_W-1:0] MASK_4     = AXI_STRB_W'('h0F);
+  localparam logic [AXI_STRB_W-1:0] MASK_8     = AXI_STRB_W'('hFF);
+  // verilog_format: on
+
+  // ==========================================================================
+  // Out of reset
+  // ==========================================================================
+
+  // The reset input comes from the reset synchronizer, so it is a clean
+  // register output and gates the readies directly. They rise in the cycle
+  // the block leaves reset.
+  logic active;
+
+  assign active        = rst_ni;
+  assign axi_r_ready_o = active;
+  assign axi_b_ready_o = active;
+
+  // ==========================================================================
+  // AR register
+  // ==========================================================================
+
+  mln_axi_ax_t ar_q;
+  mln_axi_ax_t ar_d;
+  logic        ar_load;
+  logic        ar_en;
+  logic        rd_is_fill;
+
+  assign axi_arb_ar_free_o = active && (!ar_q.valid || axi_ar_ready_i);
+  assign ar_load           = axi_arb_ar_free_o && arb_axi_rd_i.valid;
+  assign ar_en             = ar_load || (ar_q.valid && axi_ar_ready_i);
+  assign rd_is_fill        = arb_axi_rd_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV);
+
+  always_comb begin
+    ar_d       = '0;
+    ar_d.valid = ar_load;
+    ar_d.id    = arb_axi_rd_i.id;
+    ar_d.addr  = arb_axi_rd_i.addr;
+    if (rd_is_fill) begin
+      ar_d.len   = LEN_FILL;
+      ar_d.size  = SIZE_BEAT;
+      ar_d.burst = AXI_BURST_WRAP;
+      ar_d.cache = AXI_CACHE_NORMAL;
+      ar_d.prot  = PROT_INSTR;
+    end else begin
+      ar_d.len   = LEN_SINGLE;
+      ar_d.size  = {1'b0, arb_axi_rd_i.size};
+      ar_d.burst = AXI_BURST_INCR;
+      ar_d.cache = AXI_CACHE_DEVICE;
+      ar_d.prot  = PROT_DATA;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q <= '0;
+    end else if (ar_en) begin
+      ar_q <= ar_d;
+    end
+  end
+
+  assign axi_ar_o = ar_q;
+
+  // ==========================================================================
+  // R routing
+  // ==========================================================================
+
+  // Beats go to the pairs unregistered: the fill latency budget counts the
+  // line valid in the cycle after its last beat.
+  logic              r_accept;
+  logic [PAIR_W-1:0] r_pair;
+
+  assign r_accept = axi_r_i.valid && axi_r_ready_o;
+  assign r_pair   = axi_r_i.id[AXI_ID_W-1:AXI_KIND_W];
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_rd_rsp
+    localparam logic [PAIR_W-1:0] PAIR_INDEX = PAIR_W'(p);
+
+    assign axi_pair_rd_rsp_o[p].valid = r_accept && (r_pair == PAIR_INDEX);
+    assign axi_pair_rd_rsp_o[p].kind  = axi_r_i.id[AXI_KIND_W-1:0];
+    assign axi_pair_rd_rsp_o[p].data  = axi_r_i.data;
+    assign axi_pair_rd_rsp_o[p].resp  = axi_r_i.resp;
+    assign axi_pair_rd_rsp_o[p].last  = axi_r_i.last;
+    assign axi_arb_rd_done_o[p]       = axi_pair_rd_rsp_o[p].valid && axi_r_i.last;
+  end
+
+  // ==========================================================================
+  // Write round-robin
+  // ==========================================================================
+
+  // The owner is chosen a cycle ahead, so a pair's ready never looks at a
+  // request valid of the same cycle.
+  logic        [   PAIR_W-1:0] owner_q;
+  logic        [   PAIR_W-1:0] owner_d;
+  logic                        owner_en;
+  logic        [NUM_PAIRS-1:0] wr_pending;
+  logic                        wr_can_accept;
+  logic                        wr_accept;
+  mln_wr_req_t                 wr_store;
+
+  assign wr_can_accept = active && (!axi_aw_o.valid || axi_aw_ready_i) &&
+                         (!axi_w_o.valid || axi_w_ready_i);
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_wr_ready
+    localparam logic [PAIR_W-1:0] PAIR_INDEX = PAIR_W'(p);
+
+    assign axi_pair_wr_ready_o[p] = wr_can_accept && (owner_q == PAIR_INDEX);
+    assign wr_pending[p]          = pair_axi_wr_req_i[p].valid;
+  end
+
+  assign wr_store  = pair_axi_wr_req_i[owner_q];
+  assign wr_accept = wr_can_accept && wr_store.valid;
+
+  // The owner keeps its turn until served; afterwards the next pending pair
+  // in round-robin order takes it, the owner itself last.
+  always_comb begin
+    owner_d = owner_q;
+    if (wr_accept || !wr_pending[owner_q]) begin
+      for (int unsigned step = NUM_PAIRS; step >= 1; step--) begin
+        if (wr_pending[owner_q+PAIR_W'(step)]) begin
+          owner_d = owner_q + PAIR_W'(step);
+        end
+      end
+    end
+  end
+
+  assign owner_en = owner_d != owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+    end else if (owner_en) begin
+      owner_q <= owner_d;
+    end
+  end
+
+  // ==========================================================================
+  // AW and W registers
+  // ==========================================================================
+
+  mln_axi_ax_t                  aw_q;
+  mln_axi_ax_t                  aw_d;
+  logic                         aw_en;
+  mln_axi_w_t                   w_q;
+  mln_axi_w_t                   w_d;
+  logic                         w_en;
+  logic        [AXI_STRB_W-1:0] store_mask;
+
+  always_comb begin
+    case (wr_store.size)
+      SIZE_1:  store_mask = MASK_1;
+      SIZE_2:  store_mask = MASK_2;
+      SIZE_4:  store_mask = MASK_4;
+      SIZE_8:  store_mask = MASK_8;
+      default: store_mask = MASK_8;
+    endcase
+  end
+
+  always_comb begin
+    aw_d       = '0;
+    aw_d.valid = wr_accept;
+    aw_d.id    = {owner_q, AXI_KIND_W'(WR_KIND_STORE)};
+    aw_d.addr  = wr_store.addr;
+    aw_d.len   = LEN_SINGLE;
+    aw_d.size  = {1'b0, wr_store.size};
+    aw_d.burst = AXI_BURST_INCR;
+    aw_d.cache = wr_store.device ? AXI_CACHE_DEVICE : AXI_CACHE_NORMAL;
+    aw_d.prot  = PROT_DATA;
+
+    w_d        = '0;
+    w_d.valid  = wr_accept;
+    w_d.data   = {wr_store.data, wr_store.data};
+    w_d.strb   = store_mask << wr_store.addr[LANE_W-1:0];
+    w_d.last   = 1'b1;
+  end
+
+  assign aw_en = wr_accept || (aw_q.valid && axi_aw_ready_i);
+  assign w_en  = wr_accept || (w_q.valid && axi_w_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_q <= '0;
+    end else if (aw_en) begin
+      aw_q <= aw_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_q <= '0;
+    end else if (w_en) begin
+      w_q <= w_d;
+    end
+  end
+
+  assign axi_aw_o = aw_q;
+  assign axi_w_o  = w_q;
+
+  // ==========================================================================
+  // B routing
+  // ==========================================================================
+
+  logic              b_accept;
+  logic [PAIR_W-1:0] b_pair;
+
+  assign b_accept = axi_b_i.valid && axi_b_ready_o;
+  assign b_pair   = axi_b_i.id[AXI_ID_W-1:AXI_KIND_W];
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_wr_rsp
+    localparam logic [PAIR_W-1:0] PAIR_INDEX = PAIR_W'(p);
+
+    assign axi_pair_wr_rsp_o[p].valid = b_accept && (b_pair == PAIR_INDEX);
+    assign axi_pair_wr_rsp_o[p].resp  = axi_b_i.resp;
+  end
+
+endmodule

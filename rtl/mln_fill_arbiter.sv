@@ -1,0 +1,349 @@
+// ============================================================================
+// mln_fill_arbiter.sv : weighted read arbiter with deadline override
+// ============================================================================
+
+module mln_fill_arbiter
+  import mln_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Only the weights and the bucket settings are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input mln_cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pair state
+  input logic [NUM_PAIRS-1:0] pair_arb_run_i,
+  input logic [NUM_PAIRS-1:0] pair_arb_clear_i,
+
+  // Read requests and grants
+  input  mln_rd_req_t [NUM_PAIRS-1:0][RD_SRC_N-1:0] pair_arb_rd_req_i,
+  output logic        [NUM_PAIRS-1:0][RD_SRC_N-1:0] arb_pair_grant_o,
+
+  // AR register of the master
+  output mln_rd_issue_t                 arb_axi_rd_o,
+  input  logic                          axi_arb_ar_free_i,
+  input  logic          [NUM_PAIRS-1:0] axi_arb_rd_done_i,
+
+  // Token buckets
+  input  logic [NUM_PAIRS-1:0][1:0] pair_arb_token_take_i,
+  output logic [NUM_PAIRS-1:0]      arb_pair_overdraw_o,
+  output logic [NUM_PAIRS-1:0]      arb_regs_demoted_o,
+  output logic [NUM_PAIRS-1:0][3:0] arb_regs_tokens_o
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int unsigned       SRC_W        = 2;
+  localparam int unsigned       WAIT_W       = 2;
+  localparam int unsigned       FLIGHT_W     = 2;
+  localparam int unsigned       BURST_W      = 3;
+  localparam int unsigned       BUCKET_W     = 4;
+
+  // A waiting pair must be granted once this many others were granted
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT   = 2'd3;
+  localparam int unsigned       SLACK_LEVELS = 4;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // First set bit of mask in round-robin order after pointer, pointer last
+  function automatic logic [PAIR_W-1:0] first_after(input logic [NUM_PAIRS-1:0] mask,
+                                                    input logic [PAIR_W-1:0] pointer);
+    logic [PAIR_W-1:0] index;
+    first_after = pointer;
+    for (int unsigned step = NUM_PAIRS; step >= 1; step--) begin
+      index = pointer + PAIR_W'(step);
+      if (mask[index]) begin
+        first_after = index;
+      end
+    end
+  endfunction
+
+  function automatic logic [2:0] count_ones(input logic [NUM_PAIRS-1:0] mask);
+    count_ones = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      count_ones = count_ones + 3'(mask[pair]);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Source choice inside each pair
+  // ==========================================================================
+
+  // Device load first, then the fill slots by class, slot 0 on a tie
+  logic        [NUM_PAIRS-1:0]            pair_request;
+  logic        [NUM_PAIRS-1:0][SRC_W-1:0] pair_source;
+  mln_rd_req_t [NUM_PAIRS-1:0]            pair_choice;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_source
+    logic          fill0_valid;
+    logic          fill1_valid;
+    logic          device_valid;
+    mln_rd_class_e fill0_class;
+    mln_rd_class_e fill1_class;
+    logic          fill1_first;
+
+    assign fill0_valid  = pair_arb_rd_req_i[p][RD_KIND_FILL0].valid;
+    assign fill1_valid  = pair_arb_rd_req_i[p][RD_KIND_FILL1].valid;
+    assign device_valid = pair_arb_rd_req_i[p][RD_KIND_DEV].valid;
+    assign fill0_class  = pair_arb_rd_req_i[p][RD_KIND_FILL0].cls;
+    assign fill1_class  = pair_arb_rd_req_i[p][RD_KIND_FILL1].cls;
+    assign fill1_first  = fill1_valid && (!fill0_valid || (fill1_class < fill0_class));
+
+    always_comb begin
+      if (device_valid) begin
+        pair_source[p] = SRC_W'(RD_KIND_DEV);
+        pair_choice[p] = pair_arb_rd_req_i[p][RD_KIND_DEV];
+      end else if (fill1_first) begin
+        pair_source[p] = SRC_W'(RD_KIND_FILL1);
+        pair_choice[p] = pair_arb_rd_req_i[p][RD_KIND_FILL1];
+      end else begin
+        pair_source[p] = SRC_W'(RD_KIND_FILL0);
+        pair_choice[p] = pair_arb_rd_req_i[p][RD_KIND_FILL0];
+      end
+    end
+
+    assign pair_request[p] = pair_arb_run_i[p] && (fill0_valid || fill1_valid || device_valid);
+  end
+
+  // ==========================================================================
+  // Token buckets
+  // ==========================================================================
+
+  logic [NUM_PAIRS-1:0] bucket_below;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_bucket
+    mln_token_bucket #(
+      .BUCKET_W(BUCKET_W),
+      .PERIOD_W($bits(cfg_i.refill_period))
+    ) u_bucket (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (pair_arb_clear_i[p]),
+      .depth_i   (cfg_i.bucket_depth),
+      .period_i  (cfg_i.refill_period),
+      .take_i    (pair_arb_token_take_i[p]),
+      .tokens_o  (arb_regs_tokens_o[p]),
+      .below_o   (bucket_below[p]),
+      .overdraw_o(arb_pair_overdraw_o[p])
+    );
+  end
+
+  assign arb_regs_demoted_o = bucket_below;
+
+  // A take demotes the pair in its own cycle, so the refetch that follows it
+  // never goes out at normal priority.
+  logic [NUM_PAIRS-1:0] demoted;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_demoted
+    assign demoted[p] = bucket_below[p] || (pair_arb_token_take_i[p] != '0);
+  end
+
+  // ==========================================================================
+  // Reads in flight per pair
+  // ==========================================================================
+
+  logic [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_q;
+  logic [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_d;
+  logic [NUM_PAIRS-1:0]               flight_en;
+  logic [NUM_PAIRS-1:0]               grant_pair_onehot;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_flight
+    assign flight_en[p] = grant_pair_onehot[p] ^ axi_arb_rd_done_i[p];
+    assign flight_d[p]  = grant_pair_onehot[p] ? flight_q[p] + 1'b1 : flight_q[p] - 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flight_q[p] <= '0;
+      end else if (flight_en[p]) begin
+        flight_q[p] <= flight_d[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+
+  logic [NUM_PAIRS-1:0] normal_request;
+  logic [NUM_PAIRS-1:0] demoted_request;
+  logic                 any_normal;
+  logic                 any_demoted;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_candidate
+    assign normal_request[p]  = pair_request[p] && !demoted[p];
+    assign demoted_request[p] = pair_request[p] && demoted[p] && (flight_q[p] == '0);
+  end
+
+  assign any_normal  = normal_request != '0;
+  assign any_demoted = demoted_request != '0;
+
+  // ==========================================================================
+  // Weighted round-robin choice
+  // ==========================================================================
+
+  logic [ PAIR_W-1:0] pointer_q;
+  logic [BURST_W-1:0] burst_q;
+  logic               keep_pointer;
+  logic [ PAIR_W-1:0] weighted_pair;
+
+  assign keep_pointer  = normal_request[pointer_q] && (burst_q < cfg_i.weight[pointer_q]);
+  assign weighted_pair = keep_pointer ? pointer_q : first_after(normal_request, pointer_q);
+
+  // ==========================================================================
+  // Deadline override
+  // ==========================================================================
+
+  logic [   NUM_PAIRS-1:0][   WAIT_W-1:0] wait_q;
+  logic [   NUM_PAIRS-1:0][   WAIT_W-1:0] wait_d;
+
+  // Level k holds the waiting pairs with slack k or less (wait 3 - k or more)
+  logic [SLACK_LEVELS-1:0][NUM_PAIRS-1:0] slack_level;
+  logic [   NUM_PAIRS-1:0]                others;
+  logic                                   weighted_feasible;
+  logic [      PAIR_W-1:0]                deadline_pair;
+
+  always_comb begin
+    for (int unsigned level = 0; level < SLACK_LEVELS; level++) begin
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        slack_level[level][pair] = normal_request[pair] &&
+                                   (wait_q[pair] >= WAIT_LIMIT - WAIT_W'(level));
+      end
+    end
+  end
+
+  always_comb begin
+    others                = normal_request;
+    others[weighted_pair] = 1'b0;
+  end
+
+  // The choice is feasible while at most k other waiting pairs have slack k
+  // or less, for k = 0, 1 and 2
+  logic [2:0] urgent_slack0;
+  logic [2:0] urgent_slack1;
+  logic [2:0] urgent_slack2;
+
+  assign urgent_slack0 = count_ones(slack_level[0] & others);
+  assign urgent_slack1 = count_ones(slack_level[1] & others);
+  assign urgent_slack2 = count_ones(slack_level[2] & others);
+  assign weighted_feasible = (urgent_slack0 == 3'd0) && (urgent_slack1 <= 3'd1) &&
+                             (urgent_slack2 <= 3'd2);
+
+  // Least slack first, ties in round-robin order
+  always_comb begin
+    if (slack_level[0] != '0) begin
+      deadline_pair = first_after(slack_level[0], pointer_q);
+    end else if (slack_level[1] != '0) begin
+      deadline_pair = first_after(slack_level[1], pointer_q);
+    end else if (slack_level[2] != '0) begin
+      deadline_pair = first_after(slack_level[2], pointer_q);
+    end else begin
+      deadline_pair = first_after(slack_level[3], pointer_q);
+    end
+  end
+
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
+
+  logic              grant_valid;
+  logic [PAIR_W-1:0] grant_pair;
+  logic [ SRC_W-1:0] grant_source;
+
+  assign grant_valid = axi_arb_ar_free_i && (any_normal || any_demoted);
+
+  always_comb begin
+    if (!any_normal) begin
+      grant_pair = first_after(demoted_request, pointer_q);
+    end else if (weighted_feasible) begin
+      grant_pair = weighted_pair;
+    end else begin
+      grant_pair = deadline_pair;
+    end
+  end
+
+  assign grant_source = pair_source[grant_pair];
+
+  always_comb begin
+    grant_pair_onehot                          = '0;
+    grant_pair_onehot[grant_pair]              = grant_valid;
+
+    arb_pair_grant_o                           = '0;
+    arb_pair_grant_o[grant_pair][grant_source] = grant_valid;
+  end
+
+  assign arb_axi_rd_o.valid = grant_valid;
+  assign arb_axi_rd_o.id    = {grant_pair, grant_source};
+  assign arb_axi_rd_o.size  = pair_choice[grant_pair].size;
+  assign arb_axi_rd_o.addr  = pair_choice[grant_pair].addr;
+
+  // ==========================================================================
+  // Pointer and burst
+  // ==========================================================================
+
+  logic               pointer_en;
+  logic [ PAIR_W-1:0] pointer_d;
+  logic [BURST_W-1:0] burst_d;
+
+  assign pointer_en = grant_valid;
+  assign pointer_d  = grant_pair;
+
+  always_comb begin
+    if (grant_pair != pointer_q) begin
+      burst_d = BURST_W'(1);
+    end else if (burst_q != '1) begin
+      burst_d = burst_q + 1'b1;
+    end else begin
+      burst_d = burst_q;
+    end
+  end
+
+  // Reset leaves the burst exhausted so the first grant starts at pair 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= PAIR_W'(NUM_PAIRS - 1);
+      burst_q   <= '1;
+    end else if (pointer_en) begin
+      pointer_q <= pointer_d;
+      burst_q   <= burst_d;
+    end
+  end
+
+  // ==========================================================================
+  // Wait counts
+  // ==========================================================================
+
+  // A pair outside RUN is not waiting, so its count is already zero when the
+  // pair clear arrives.
+  logic [NUM_PAIRS-1:0] wait_en;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_wait
+    always_comb begin
+      wait_en[p] = 1'b1;
+      if (!normal_request[p] || grant_pair_onehot[p]) begin
+        wait_d[p] = '0;
+      end else if (grant_valid && (wait_q[p] != WAIT_LIMIT)) begin
+        wait_d[p] = wait_q[p] + 1'b1;
+      end else begin
+        wait_d[p]  = wait_q[p];
+        wait_en[p] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[p] <= '0;
+      end else if (wait_en[p]) begin
+        wait_q[p] <= wait_d[p];
+      end
+    end
+  end
+
+endmodule

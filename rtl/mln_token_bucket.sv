@@ -1,0 +1,107 @@
+// ============================================================================
+// mln_token_bucket.sv : per-pair error token bucket with timed refill
+// ============================================================================
+
+module mln_token_bucket #(
+  parameter int unsigned BUCKET_W = 4,
+  parameter int unsigned PERIOD_W = 16
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic                clear_i,
+  input logic [BUCKET_W-1:0] depth_i,
+  input logic [PERIOD_W-1:0] period_i,
+  input logic [         1:0] take_i,
+
+  output logic [BUCKET_W-1:0] tokens_o,
+  output logic                below_o,
+  output logic                overdraw_o
+);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  // The bucket holds the number of tokens spent rather than the number left,
+  // so a full bucket stays full when software changes the depth.
+  logic [BUCKET_W-1:0] spent_q;
+  logic [BUCKET_W-1:0] spent_d;
+  logic [PERIOD_W-1:0] period_count_q;
+  logic [PERIOD_W-1:0] period_count_d;
+  logic                overdraw_q;
+  logic                overdraw_d;
+
+  // ==========================================================================
+  // Refill timer
+  // ==========================================================================
+
+  logic                below;
+  logic                refill_due;
+  logic                refill;
+
+  assign below      = spent_q != '0;
+  assign refill_due = ({1'b0, period_count_q} + 1'b1) >= {1'b0, period_i};
+  assign refill     = below && refill_due;
+
+  always_comb begin
+    if (!below || refill) begin
+      period_count_d = '0;
+    end else begin
+      period_count_d = period_count_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Take and overdraw
+  // ==========================================================================
+
+  logic [BUCKET_W-1:0] spent_after_refill;
+  logic [BUCKET_W-1:0] available;
+  logic [         1:0] take_count;
+  logic [  BUCKET_W:0] spent_after_take;
+
+  assign spent_after_refill = spent_q - BUCKET_W'(refill);
+  assign available          = (depth_i > spent_after_refill) ? depth_i - spent_after_refill : '0;
+  assign take_count         = 2'(take_i[0]) + 2'(take_i[1]);
+  assign spent_after_take   = {1'b0, spent_after_refill} + (BUCKET_W + 1)'(take_count);
+  assign overdraw_d         = (BUCKET_W'(take_count) > available);
+
+  // Clip to the depth, also when software has just lowered it
+  always_comb begin
+    if (overdraw_d || (spent_after_take > {1'b0, depth_i})) begin
+      spent_d = depth_i;
+    end else begin
+      spent_d = spent_after_take[BUCKET_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spent_q        <= '0;
+      period_count_q <= '0;
+      overdraw_q     <= 1'b0;
+    end else if (clear_i) begin
+      spent_q        <= '0;
+      period_count_q <= '0;
+      overdraw_q     <= 1'b0;
+    end else begin
+      spent_q        <= spent_d;
+      period_count_q <= period_count_d;
+      overdraw_q     <= overdraw_d;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign tokens_o   = (depth_i > spent_q) ? depth_i - spent_q : '0;
+  assign below_o    = below;
+  assign overdraw_o = overdraw_q;
+
+endmodule
