@@ -48,7 +48,7 @@ elab: tools-check
 test: tools-check $(TOP_TEST_DEPS)
 	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
 	  SIM_RANDOM_INIT_MODULE="$(SIM_RANDOM_INIT_MODULE)" BUILD=$(BUILD) JOBS=$(JOBS) \
-	  bash dv/run_tests.sh dv/tests.list dv/known_fail.list $(ONLY)
+	  bash dv/run_tests.sh dv/tests.list dv/known_fail.list "$(ONLY)"
 
 # ----------------------------------------------------------------------------
 # Proofs and protocol models
