@@ -67,7 +67,7 @@ formal:
 	done; echo "all proofs passed"
 
 model:
-	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+	sh model/run_models.sh $(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)

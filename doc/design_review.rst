@@ -1,0 +1,105 @@
+..
+   ============================================================================
+   design_review.rst : review findings, fixes and their coverage
+   ============================================================================
+
+=============================
+Melun-DCLS Design Review
+=============================
+
+1  Scope
+========
+
+The architecture plan was reviewed against the requirements before design
+work started. The reviewers had no part in the plan. They worked concrete
+cases through it (operations that meet on the same state, full queues, errors
+and resets in mid-operation) and recomputed its budgets. Every fault below was
+shown with its failing case, and the plan was changed before the RTL was
+written. A second review of the changed plan added six cases (S1 to S6).
+
+The test names are those of the test plan. A test marked *planned* does not
+exist yet.
+
+2  First Review
+===============
+
+The table below lists the findings of the first review.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+R1    A mismatch on instruction I is flagged, and in  high      The first mismatch latches. Nothing compared    ``pair_r1``, ``pair_lockstep_cmp``,
+      the next cycle the younger store J compares               after it is accepted until the pair is back in  ``message.m``,
+      clean while the pair is still in RUN. J is                RUN, and the core ports stop accepting in the   ``top_r1_clean_store_after_mismatch``
+      released and committed, the restore point                 cycle of the mismatch.                          (planned)
+      moves past I, and I is lost.
+R2    A verified device load waits behind a store's   high      At the fence, unissued device loads are         ``pair_r2``, ``pair_store_buffer``,
+      write response when a fence arrives. It may               dropped and fill slots without a granted read   ``icache_fence``, pair fence proof, both
+      leave only in RUN, DRAIN waits for it, and the            are freed. DRAIN waits only for issued reads,   models, ``top_r2_fence_device_load`` and
+      pair hangs. A fill slot waiting for its grant             issued stores, verified stores and the commit   ``top_r2_fence_fill_waiting`` (planned)
+      and verified stores not yet on AW hang the                queue. Verified stores keep issuing in DRAIN.
+      same way.
+R3    A device load returns SLVERR, and a rollback    medium    The replay slot keeps the response status and   ``message.m``,
+      replays it from the replay slot without the               replays it.                                     ``top_r3_device_load_slverr`` (planned,
+      error flag, so the re-execution takes another                                                             rollback build)
+      path.
+R4    A trap sends four records. Records 1 and 2      medium    The verified retire output is driven from the   ``pair_r4``, ``pair_commit_queue``,
+      compare clean and leave on the verified                   commit queue, so an instruction's records       ``top_r4_third_record_mismatch`` (planned)
+      output, record 3 mismatches, and after the                leave only after its final record is
+      rollback the output reads 1, 2, 1, 2, 3, 4.               compared.
+R5    A restore is cut off after 40 words by a        medium    The restore port has a final flag. A core       planned (rollback build)
+      golden double-bit error (HELD). After a                   applies restored words only on the final word,
+      software pair reset the cores start at the                and otherwise takes a full reset.
+      restored PC with half their registers
+      restored.
+R6    In the pair 0 error storm, pair 0 keeps two     high      A pair is demoted as soon as its bucket is      ``arbiter_storm``, ``top_r6_storm``
+      fills at normal priority for eight refetches              below its depth, keeps one read in flight       (planned)
+      and a failed fill takes no token. A victim's              while demoted, and a fill error response takes
+      prefetch ends eighth on R, near cycle 52                  a token. The worst case becomes about 47
+      against 48.                                               cycles.
+R7    Weights 4, 1, 1, 1. Pair 0 takes three grants   high      Earliest-deadline override on per-pair wait     ``arbiter_r7``, arbiter proof by induction
+      while pairs 1 to 3 start waiting together.                counts. The weighted choice stands only while
+      All three reach the limit at once, and two of             it keeps every waiting pair within the bound.
+      them wait five and six grants.
+R8    The retire count is a SECDED word updated       high      A SECDED base word plus a small coded delta,    planned (rollback build)
+      every cycle. Correct, increment and encode in             folded into the base by a pipelined step every
+      one cycle take about 2.4 ns against 1.739 ns.             four commits. A restore waits for the fold.
+R9    With the fetch port busy every cycle, a forced  medium    A fill slot buffers one row, so the forced      planned (scrubber build)
+      scrub cycle that meets a fill row write costs             scrub cycle always wins. The bound becomes
+      N + 2 cycles, so the sweep bound is wrong. A              256 x (N + 1) + 81 plus pipeline depth, and
+      golden scan that competes with the restore                the golden scan pauses during RESTORE.
+      stretches the restart to about 160 cycles.
+====  ==============================================  ========  ==============================================  ============================================
+
+3  Second Review
+================
+
+The table below lists the findings of the second review.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+S1    A store waits for a full store buffer while     high      A store and the final record of its             ``pipeline.m``, ``pair_store_full_stall``
+      its retire record has already been compared               instruction are presented together. The record  and ``top_store_buffer_full`` (planned)
+      and committed. A rollback then restores past              is valid only in the cycle in which the store
+      the store, which is never written.                        is accepted, and a checker asserts it.
+S2    Fills and prefetches are not verified, so a     high      Every fill and prefetch address is compared     ``icache_device``, ``top_program_pair0``
+      fetch or prefetch near the device region                  with the device region before a read is
+      reads device registers.                                   requested. A demand fetch there is answered
+                                                                with the error flag, and a prefetch there is
+                                                                dropped.
+S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   planned (rollback build)
+      restores stale or undefined golden state.                 values after every reset, and the pair stays
+                                                                in reset until that is done.
+S4    A trap after a rollback commits at the device   high      The slot is freed only by a committed record    ``message.m``,
+      load's PC and frees the replay slot, so the               with the load's PC. The core defers interrupts  ``top_replay_trap_at_load`` (planned,
+      load is read again.                                       until the replayed load retires, and a fetch    rollback build)
+                                                                error that commits at that PC first ends in
+                                                                HELD.
+S5    Failed prefetches take tokens, so a healthy     medium    A failed prefetch raises its event only. It     ``icache_fill_errors``
+      pair near a faulty region can be demoted and              takes no token.
+      fenced.
+S6    The refetch after a tag parity invalidation     medium    That miss is an error refetch and takes one     ``icache_tag_other_way``
+      is an ordinary miss, so tag errors bypass the             token.
+      token bucket.
+====  ==============================================  ========  ==============================================  ============================================

@@ -1,0 +1,1202 @@
+..
+   ============================================================================
+   interface.rst : ports, registers and behaviour of mln_dcls_top
+   ============================================================================
+
+=====================================
+Melun-DCLS Interface Specification
+=====================================
+
+1  Overview
+===========
+
+Melun-DCLS (top module ``mln_dcls_top``) is the safety subsystem around four
+lockstep pairs of RV64 cores. Each pair has a main core and a shadow core. The
+main core drives the subsystem, and the shadow core runs the same program two
+cycles later. The outputs of the shadow core only feed the comparator.
+
+Each pair has an instruction cache, a lockstep comparator, a commit queue, a
+verified store buffer and a pair controller. The rollback build adds a golden
+register file with rollback, and the scrubber build adds a background
+scrubber. The four pairs share one fill arbiter with token buckets, one AXI4
+master, one fault collection unit and one APB4 register block.
+
+The cores are outside the block. They are connected through the core port set
+of section 3, which the cores must keep.
+
+1.1  Block diagram
+------------------
+
+The diagram shows one of the four pairs and the shared units.
+
+::
+
+      main core p                      shadow core p
+        |      ^                         |      ^
+        |      |  core inputs            |      |  main core inputs,
+        |      |                         |      |  two cycles later
+   +----v------+-------------------------v------+--------------------+
+   | pair p (x4)                                                     |
+   |   lockstep comparator --> commit queue -------------------------+--> dcls_trace_o[p]
+   |   instruction cache       verified store buffer, replay slot    |
+   |   pair controller         golden file (1), scrubber (2)         |
+   +--------+-------------------------+--------------------+---------+
+            | fills, device loads     | verified stores    | events
+   +--------v-------------------------v----+     +---------v--------------+
+   | fill arbiter, token buckets           |     | fault collection unit  |<--> APB4
+   | AXI4 master, write arbiter            |     | and registers          |---> irq_error_o
+   +-------------------+-------------------+     +------------------------+---> irq_fatal_o
+                       |
+                       v  AXI4 to L2 (128-bit data, 40-bit address)
+
+   (1) rollback build only   (2) scrubber build only
+
+1.2  Builds
+-----------
+
+Two build options select the rollback and scrubber parts. Tag parity and ECC
+are always present. The table below lists the builds.
+
+==================  ===========  ===========  =====================================
+Build               ROLLBACK_EN  SCRUBBER_EN  Status
+==================  ===========  ===========  =====================================
+Base build          0            0            this build, the only one delivered
+Rollback build      1            0            not built yet
+Scrubber build      0            1            not built yet
+Full build          1            1            not built yet
+==================  ===========  ===========  =====================================
+
+There are no build parameters yet. The BUILD register reports the build
+(section 11). Text marked *(rollback build)* or *(scrubber build)* describes a
+part that the base build does not contain. In the base build the restore port
+of each core is held at zero, the states RESTORE and HELD are not reachable,
+and the retry count and golden-unusable status read zero.
+
+1.3  Clock and reset
+--------------------
+
+The block has one clock, ``clk_i``, at 575 MHz (period 1.739 ns). All units
+and the APB4 slave run on it, and there is no clock-domain crossing.
+
+``rst_ni`` is the only reset input. It is asynchronous and active low. Its
+assertion takes effect at once. Its deassertion is synchronized, and the
+block leaves reset on the second rising edge of ``clk_i`` after ``rst_ni``
+rises. The AXI4 L2 must be reset together with the block. Each pair also has a
+pair reset, which is a synchronous clear of that pair alone (section 12).
+
+2  Ports
+========
+
+All port types are declared in the package ``mln_pkg``. Directions are seen
+from the block.
+
+2.1  Clock, reset and interrupts
+--------------------------------
+
+The table below lists the clock, reset and interrupt ports.
+
+==================  =====  =====  ==============================================
+Port                Dir    Width  Description
+==================  =====  =====  ==============================================
+``clk_i``           in     1      clock, 575 MHz
+``rst_ni``          in     1      block reset, asynchronous, active low
+``irq_error_o``     out    4      bit p is high while pair p has a record queued
+``irq_fatal_o``     out    4      bit p is high while pair p is FENCED or HELD
+                                  or its golden state is unusable
+==================  =====  =====  ==============================================
+
+Both interrupts are level signals driven from flops. Each follows its
+condition with one cycle of delay.
+
+2.2  Core port sets
+-------------------
+
+There are eight core port sets, indexed ``[pair][role]`` with role 0 for the
+main core and 1 for the shadow core. The table below lists the two ports.
+
+===================  =====  ==================================  ===============================
+Port                 Dir    Type                                Description
+===================  =====  ==================================  ===============================
+``core_dcls_i``      in     ``mln_core_out_t [4][2]``           everything a core drives
+``dcls_core_o``      out    ``mln_core_in_t [4][2]``            everything the block drives
+                                                                into a core
+===================  =====  ==================================  ===============================
+
+The table below lists the fields of ``mln_core_out_t``. The fetch and data
+requests use valid and ready handshakes with the ready signals in
+``mln_core_in_t``.
+
+==========================  =====  ============================================================
+Field                       Width  Description
+==========================  =====  ============================================================
+``fetch_req.valid``         1      fetch request valid
+``fetch_req.addr``          40     address of an 8-byte instruction word, bits [2:0] zero
+``data_req.valid``          1      data request valid
+``data_req.load``           1      1 for a device load, 0 for a store
+``data_req.size``           2      ``mln_size_e``: 0 = 1 byte, 1 = 2, 2 = 4, 3 = 8 bytes
+``data_req.addr``           40     byte address, naturally aligned to the size
+``data_req.wdata``          64     store data in the byte lanes selected by ``addr[2:0]``,
+                                   every other byte zero, zero for a load
+``retire.valid``            1      retire record valid
+``retire.last``             1      final record of the instruction
+``retire.pc``               64     PC of the instruction
+``retire.next_pc``          64     PC of the next instruction, final record only, else zero
+``retire.rd_valid``         1      the record writes an integer or floating-point register
+``retire.rd_file``          1      ``mln_reg_file_e``: 0 = x, 1 = f
+``retire.rd_index``         5      register index (x0 is never written)
+``retire.rd_value``         64     value written
+``retire.csr_valid``        1      the record writes a CSR held in a slot
+``retire.csr_slot``         4      CSR slot (section 3.5)
+``retire.csr_value``        64     value written
+==========================  =====  ============================================================
+
+The table below lists the fields of ``mln_core_in_t``.
+
+==========================  =====  ============================================================
+Field                       Width  Description
+==========================  =====  ============================================================
+``rst_n``                   1      core reset, active low
+``fetch_ready``             1      the fetch request is accepted in this cycle when valid
+``fetch_rsp.valid``         1      fetch response valid
+``fetch_rsp.error``         1      the fetch failed, data is not defined
+``fetch_rsp.data``          64     the 8-byte word at the fetch address
+``data_ready``              1      the data request is accepted in this cycle when valid
+``load_rsp.valid``          1      device load response valid
+``load_rsp.error``          1      the load failed, data is not defined
+``load_rsp.data``           64     loaded bytes, right-justified and zero-extended
+``restore.valid``           1      restore word valid (only while ``rst_n`` is low)
+``restore.last``            1      final word of a restore
+``restore.target``          7      restore target (section 3.5)
+``restore.value``           64     restored value
+==========================  =====  ============================================================
+
+2.3  Verified retire outputs
+----------------------------
+
+The table below lists the verified retire output of each pair. It has the type
+of the retire record (``mln_retire_t``) and carries only committed records
+(section 6.1).
+
+==================  =====  ==============================  ==================================
+Port                Dir    Type                            Description
+==================  =====  ==============================  ==================================
+``dcls_trace_o``    out    ``mln_retire_t [4]``            committed records of pair p, in
+                                                           program order, no backpressure
+==================  =====  ==============================  ==================================
+
+2.4  AXI4 master
+----------------
+
+The AXI4 master has 128-bit data, a 40-bit address and a 4-bit ID. The port
+has no AxLOCK, AxQOS, AxREGION or user signals. The interconnect ties them to
+zero. The table below lists the channels.
+
+======================  =====  ===================  ==============================================
+Port                    Dir    Type                 Fields
+======================  =====  ===================  ==============================================
+``axi_aw_o``            out    ``mln_axi_ax_t``     valid, id[3:0], addr[39:0], len[7:0],
+                                                    size[2:0], burst[1:0], cache[3:0], prot[2:0]
+``axi_aw_ready_i``      in     1                    AWREADY
+``axi_w_o``             out    ``mln_axi_w_t``      valid, data[127:0], strb[15:0], last
+``axi_w_ready_i``       in     1                    WREADY
+``axi_b_i``             in     ``mln_axi_b_t``      valid, id[3:0], resp[1:0]
+``axi_b_ready_o``       out    1                    BREADY
+``axi_ar_o``            out    ``mln_axi_ax_t``     valid, id[3:0], addr[39:0], len[7:0],
+                                                    size[2:0], burst[1:0], cache[3:0], prot[2:0]
+``axi_ar_ready_i``      in     1                    ARREADY
+``axi_r_i``             in     ``mln_axi_r_t``      valid, id[3:0], data[127:0], resp[1:0], last
+``axi_r_ready_o``       out    1                    RREADY
+======================  =====  ===================  ==============================================
+
+2.5  APB4 slave
+---------------
+
+The APB4 slave has a 12-bit byte address and 32-bit data. The table below
+lists its ports.
+
+======================  =====  =====  ============================================
+Port                    Dir    Width  Description
+======================  =====  =====  ============================================
+``apb_psel_i``          in     1      PSEL
+``apb_penable_i``       in     1      PENABLE
+``apb_pwrite_i``        in     1      PWRITE
+``apb_paddr_i``         in     12     PADDR, byte address, bits [1:0] ignored
+``apb_pwdata_i``        in     32     PWDATA
+``apb_pstrb_i``         in     4      PSTRB, must be 4'hF on a write
+``apb_pprot_i``         in     3      PPROT, accepted and ignored
+``apb_prdata_o``        out    32     PRDATA, zero outside a read access phase
+``apb_pready_o``        out    1      PREADY
+``apb_pslverr_o``       out    1      PSLVERR
+======================  =====  =====  ============================================
+
+3  Core Port Contracts
+======================
+
+3.1  Handshakes
+---------------
+
+A fetch or data request is accepted in a cycle in which its valid and the
+matching ready are both high. Ready outputs do not depend on the same cycle's
+valid input, and a core can sample ready before it decides to present a
+request. Once valid, a request must stay valid and unchanged until it is
+accepted or the core's ``rst_n`` goes low.
+
+Fetch and load responses have no backpressure. Each accepted fetch is
+answered once, in request order, and each accepted device load is answered
+once. A response that falls due while the core's ``rst_n`` is
+low is not delivered, and no response for a request accepted before a core
+reset is delivered after it. While ``rst_n`` is low all valid signals toward
+the core are low, except ``restore.valid``.
+
+3.2  Lockstep rule
+------------------
+
+Each input of the shadow core equals the same input of the main core two
+cycles earlier, ``rst_n`` and the restore port included. The block drives the
+shadow core's inputs from a two-stage delay line and nothing else. The delay
+line is reset to the reset values of section 12.3. The shadow core's fetch and
+data requests are not served and are only compared.
+
+3.3  Rules the cores must keep
+------------------------------
+
+The cores must keep the following rules. The core models of the testbench
+check them, and a bound checker asserts the first one on the main core's port.
+
+1. A store and the final retire record of its instruction are presented in the
+   same cycle. While ``data_ready`` is low the core holds the store request and
+   keeps ``retire.valid`` low. The final record is valid exactly in the cycle
+   in which the store is accepted.
+2. A load on the data port is always a device load, with an address inside the
+   device region. Other loads are served by the core itself and do not reach
+   the block.
+3. A device load is presented only after every older instruction has retired,
+   possibly in the same cycle as the last of those records. Its retire record
+   follows its load response. A core therefore has at most one device load
+   outstanding.
+4. An instruction sends one retire record, or up to four when it writes
+   several CSRs (a trap). Only its final record has ``last`` set, and only that
+   record carries ``next_pc``. A store or device load instruction sends exactly
+   one record.
+5. Only the CSRs of the slot table in section 3.5 are reported, each with its
+   slot number.
+6. Stores do not update the instruction cache. A core that writes code must
+   not fetch it before a pair reset.
+
+3.4  Core reset and restore
+---------------------------
+
+When ``rst_n`` goes low the core drops all its state and outstanding requests.
+While ``rst_n`` is low it can receive restore words. It keeps them aside and
+applies them only when the word with ``restore.last`` arrives. A restore that
+is cut off by the end of the reset, or that continues into a hold, is
+discarded. When ``rst_n`` rises, the core starts at the restored PC with the
+restored registers if a complete restore arrived during this reset. Otherwise
+it takes a full reset and starts at its reset vector.
+
+*(rollback build)* The block sends the 81 words of a restore on consecutive
+cycles in ascending target order, the word for target 80 with ``restore.last``
+set. A core must accept the words in any order. The main core's ``rst_n`` rises
+in the cycle after the final word, and the shadow core sees both two cycles
+later.
+
+3.5  Restore targets and CSR slots
+----------------------------------
+
+The table below gives the restore target encoding.
+
+===========  ==============================================================
+Target       Restored word
+===========  ==============================================================
+0            PC (x0 is not restored, and its target holds the PC)
+1 to 31      x1 to x31
+32 to 63     f0 to f31
+64 to 79     CSR slots 0 to 15
+80           retire count (the core's instret)
+===========  ==============================================================
+
+The table below lists the CSR held in each slot.
+
+=====  =======  =============     =====  =======  ===============
+Slot   Address  CSR               Slot   Address  CSR
+=====  =======  =============     =====  =======  ===============
+0      0x003    fcsr              8      0x306    mcounteren
+1      0x300    mstatus           9      0x320    mcountinhibit
+2      0x341    mepc              10     0x30A    menvcfg
+3      0x342    mcause            11     0x3A0    pmpcfg0
+4      0x343    mtval             12     0x3B0    pmpaddr0
+5      0x305    mtvec             13     0x3B1    pmpaddr1
+6      0x304    mie               14     0x3B2    pmpaddr2
+7      0x340    mscratch          15     0x3B3    pmpaddr3
+=====  =======  =============     =====  =======  ===============
+
+4  Instruction Fetch
+====================
+
+Each pair has a 32 KiB four-way instruction cache with 128 sets of 64-byte
+lines. A 40-bit address splits into tag [39:13], set [12:6], half line [5] and
+word [4:3]. Each 64-bit word is stored as a (72,64) SECDED codeword, and each
+tag carries an even parity bit. The cache serves the main core's fetch port
+only. Stores do not update it.
+
+4.1  Hits
+---------
+
+A fetch accepted in cycle t that hits is answered in cycle t+3, with the
+memory word and ``error`` low, when no older fetch is still waiting. The cache
+accepts one fetch per cycle while fetches hit. ``fetch_ready`` is low in RUN
+only in these cases:
+
+* the cache uses its arrays for another access in that cycle (a fill row or
+  tag write, the probe of a next-line prefetch, a forced scrubber read, or the
+  replay of waiting fetches),
+* the fetch pipeline or its replay queue has no room,
+* a mismatch has latched (section 6.1).
+
+4.2  Misses and fills
+---------------------
+
+A fetch whose line is absent starts a demand fill, unless the line is already
+being filled, in which case the fetch waits for that fill. Each pair has two
+fill slots. A fill is one AXI4 WRAP burst of four 16-byte beats (section 8)
+that starts at the 32-byte half line holding the critical word. The fetch that
+missed is answered with its word as soon as the beat holding it has arrived
+(critical word forwarding). The line is valid in the cycle after its last
+beat. Fetches younger than the miss are answered in order after it, from the
+cache or from a later fill.
+
+When a demand miss leaves the second slot free, the cache also checks the next
+sequential line (line address plus 64). A next line that is absent, not being
+filled and outside the device region is fetched as a prefetch, starting at its
+first half line.
+
+Which way a fill replaces is not visible at the ports. Replacement takes an
+invalid way first and otherwise the pseudo-LRU way, never a way that the other
+slot is filling. A reference model should accept any fill of a line that the
+core fetched or of the line after it.
+
+4.3  Tag parity errors
+----------------------
+
+Tag parity is checked in all valid ways of the set on each fetch. A parity
+error in any of them clears the valid bits of all four ways of the set, even
+when another way hits, and raises ``EVT_TAG_PARITY``. The fetch is replayed and
+misses. That miss is an error refetch, which takes one token and has the read
+class of an error refetch (section 7). The fetch is answered from the refetch.
+Other lines of the set are fetched again by ordinary demand misses.
+
+Invalid ways are not checked, because their tags are not used and are
+rewritten by the next fill of the way. After a reset the tag arrays hold
+arbitrary values, and checking them would invalidate sets and drain the
+token bucket for no fault.
+
+4.4  Data errors
+----------------
+
+The SECDED syndrome of the word read from the hit way is computed before
+delivery. A nonzero syndrome, single or double, squashes the fetch and all
+younger fetches in flight, clears the valid bit of the line, and raises
+``EVT_DATA_SINGLE`` or ``EVT_DATA_DOUBLE``. The cache then refetches the line
+into the same way as an error refetch, which takes one token when the refetch
+is decided. The fetch is answered from the refetch. A word with a nonzero
+syndrome is not corrected in place and is not delivered.
+
+A single-bit error on a hit in an idle system delivers the corrected
+instruction within 32 cycles of the fetch's acceptance (section 14).
+
+4.5  Fill errors
+----------------
+
+A fill beat with RRESP SLVERR or DECERR fails the fill. The line stays
+invalid, the remaining beats of the burst are discarded, and one
+``EVT_FILL_ERROR`` is raised for the fill. The fetch waiting for the fill is
+answered with ``error`` high, unless its word was already forwarded from an
+OKAY beat before the first failed beat. Younger fetches that need the line
+miss again and start a new fill.
+
+A failed demand fill or error refetch takes one token. A failed prefetch takes
+none and has no effect other than the event. An error refetch that fails
+therefore takes two tokens in total, one when it is decided and one for the
+error response.
+
+4.6  Fetches in the device region
+---------------------------------
+
+Every fill and prefetch address is compared with the device region before a
+read is requested, and no fill ever reads the device region. The check uses
+the line address (bits [5:0] zero), and software must keep bits [5:0] of
+``DEV_MASK_LO`` at zero. A demand fetch whose line lies in the device region is
+answered with ``error`` high and raises ``EVT_DEVICE_FETCH``. It takes no token.
+A prefetch into the device region is dropped without an event.
+
+The region check is made when a fill is decided. Lines cached before the
+device region registers were changed stay valid. Software sets the region
+before it releases the pairs.
+
+5  Stores and Device Loads
+==========================
+
+5.1  Verified store release
+---------------------------
+
+Each pair has a store buffer of eight entries in program order, shared by
+stores and device loads. An entry is allocated when the main core's data
+request is accepted, and ``data_ready`` is low while the buffer is full. The
+cycle in which a store was accepted is compared three cycles later (section
+6.1), and a clean compare marks the store verified. Only verified stores are
+written. They leave in program order as single-beat AXI4 writes (section 8),
+and an entry is freed by its write response.
+
+A verified store is committed work. It is always written, also while the pair
+drains, and a pair reset waits for it. A store whose cycle mismatched, or
+whose cycle is compared after a mismatch latched, is dropped and does not
+reach AW or W.
+
+5.2  Device loads
+-----------------
+
+A device load is issued as a single-beat AXI4 read with the pair's device-load
+ID when all of these hold:
+
+* its cycle has compared clean,
+* every older store has received its write response,
+* the pair is in RUN and no mismatch has latched,
+* *(rollback build)* the replay slot is free.
+
+The data goes to the main core's ``load_rsp``, right-justified and zero-extended
+from the byte lanes given by ``addr[3:0]`` and the size. The shadow core sees
+it two cycles later. A device load is read once on the bus. Without
+rollback a restart is a new run of the program, and its device loads are new
+loads.
+
+5.3  Write and read errors
+--------------------------
+
+A write response of SLVERR or DECERR raises ``EVT_STORE_ERROR`` with the
+store address. The store is lost and the core is not told. A read response of
+SLVERR or DECERR on a device load answers the load with ``error`` high and
+raises ``EVT_LOAD_ERROR`` with the load address.
+
+5.4  Replay slot
+----------------
+
+Each pair has one replay slot. When a device load is issued the slot records
+its address, size and PC. The PC is that of the load's instruction, which is
+the next PC of the last committed instruction at that time, because every
+older instruction has committed before the load can issue. The load's data and
+response status are added when the response arrives. The slot is freed only
+when a committed final record carries the slot's PC, that is, when the load's
+own instruction commits. A pair reset clears it.
+
+Both the recorded PC and the freeing use the commit point of section 6.1, the
+compare of the final record. They must not use the output of the commit queue
+or the golden file, which lag behind it. After an instruction of several
+records the commit queue is still releasing when the load issues, and its
+output still holds an older next PC. The slot would then record the older
+instruction's PC, be freed by that instruction, and let a rollback read the
+load twice (section 15).
+
+In the base build the slot is captured and freed but does not answer a load,
+and it is not visible at the ports.
+
+*(rollback build)* After a rollback the restored core presents the load again.
+A device load with the slot's address and size is answered from the slot,
+data and error flag included, with no bus read and no new event. A device load
+that differs frees the slot, raises ``EVT_REPLAY_DIVERGE`` with its own address
+and issues normally. The core defers interrupts until the replayed load has
+retired. A final record with the slot's PC that commits before the slot has
+answered the replayed load (a fetch error at that PC, for example) ends in
+HELD, because the slot would otherwise be freed and the load repeated.
+
+6  Lockstep Compare and Pair Control
+====================================
+
+6.1  Compare and commit
+-----------------------
+
+The comparator delays the main core's outputs by two cycles and compares them
+with the shadow core's outputs. It compares three channels every cycle: the
+fetch request, the data request and the retire record. Valid bits are always
+compared, and the other fields of a channel when its valid is high. An output
+that the main core presents in cycle t is compared in cycle t+3.
+
+A cycle is compared as one unit. A store, a device load or a retire record is
+accepted only if no channel of its cycle differs. Comparison runs only while
+the pair is in RUN.
+
+The first mismatch latches. It raises one ``EVT_MISMATCH`` with the mask of
+the channels that differed. From that cycle until the pair is back in RUN
+nothing compared is accepted. A clean cycle that follows the mismatch cannot
+move the commit point past the faulty instruction. In the same cycle the
+main core's ``fetch_ready`` and ``data_ready`` go low.
+
+Compared retire records enter the commit queue. An instruction commits when
+its final record is compared clean. This is the commit point for the store
+buffer, the replay slot and the retry window. Its records then leave the
+commit queue on ``dcls_trace_o`` in program order, one record per cycle, each
+exactly once. Records of an
+instruction that is cut off by a mismatch are dropped and do not appear on
+``dcls_trace_o``. *(rollback build)* Committed records also write the golden
+file.
+
+6.2  Pair states
+----------------
+
+The pair controller has six states (``mln_pair_state_e``). The table below
+lists them with the code read in ``PAIR_STATUS``.
+
+====  ===========  ============  =========================================================
+Code  State        Core rst_n    Meaning
+====  ===========  ============  =========================================================
+0     RESET        low           pair clear done, cores held for at least 16 cycles
+1     RUN          high          normal operation, compare on
+2     DRAIN        low           fenced, outstanding work completes
+3     RESTORE      low           *(rollback build)* golden words stream to both cores
+4     HELD         low           cores held until a software pair reset
+5     FENCED       low           cores held after an overdraw, until a software pair reset
+====  ===========  ============  =========================================================
+
+The main core's ``rst_n`` is high exactly in the cycles in which the pair is in
+RUN. The fence is applied on each entry into DRAIN. It puts both cores in
+reset, flushes the fetch pipeline and the replay queue, frees each fill slot
+whose read has not been granted (its way stays invalid), drops uncompared
+store buffer entries and unissued device loads, clears the delay lines, and
+stops the pair from making any new read request or sending any store that was
+not verified before the fence.
+
+The drain is complete when all granted fills have received their last beat,
+the issued device load has been answered, the store buffer holds no verified
+or issued store, and the commit queue is empty. Nothing that needs RUN is
+waited for.
+
+The table below lists the transitions.
+
+==============  ==============================================  ==========  ===============================
+From            Condition                                       To          Action
+==============  ==============================================  ==========  ===============================
+block reset     reset released                                  RESET       16-cycle count starts
+RESET           16 cycles passed and ``PAIR_CTRL.HOLD`` clear   RUN         cores leave reset
+RUN             mismatch latched                                DRAIN       fence, ``EVT_MISMATCH``
+RUN             token taken with none left (overdraw)           DRAIN       fence, ``EVT_TOKEN_FENCE``
+any             software pair reset                             DRAIN       fence
+DRAIN           drain complete after a mismatch (base build)    RESET       pair clear
+                or a software pair reset
+DRAIN           drain complete after an overdraw                FENCED      none
+DRAIN           drain complete after a mismatch, with the       RESTORE     *(rollback build)*
+                retry count below 3 and golden state usable
+DRAIN           drain complete after a mismatch, with the       HELD        ``EVT_HELD``
+                retry count at 3 or golden state unusable                   *(rollback build)*
+RESTORE         final word sent                                 RUN         retry count + 1
+RESTORE         golden double-bit error                         HELD        ``EVT_GOLDEN_DOUBLE``,
+                                                                            ``EVT_HELD``
+==============  ==============================================  ==========  ===============================
+
+In RESET the 16-cycle count restarts on each entry. *(rollback build)* The pair
+also stays in RESET until the golden file has been initialised (section 6.6).
+
+6.3  Mismatch sequence without rollback
+---------------------------------------
+
+In the base build a mismatch fences the pair, drains it, clears it and
+restarts both cores at their reset vector. The table below gives the timing
+for a main core output in cycle t that differs from the shadow core's output
+in t+2. Cycle d is the first cycle in which the drain is complete.
+
+===========  ==============================================================
+Cycle        At the ports
+===========  ==============================================================
+t            main core presents the differing output
+t+2          shadow core presents its output
+t+3          mismatch latched, main ``fetch_ready`` and ``data_ready`` low
+t+4          state DRAIN, main ``rst_n`` low, no new AXI read request
+t+6          shadow ``rst_n`` low
+d+1          pair clear applied, state RESET
+d+17         state RUN, main ``rst_n`` high, ``fetch_ready`` and ``data_ready`` high
+d+19         shadow ``rst_n`` high
+===========  ==============================================================
+
+The drain lasts at least one cycle. Records committed before the mismatch can
+still leave on ``dcls_trace_o`` during the drain. The shadow core runs for two
+cycles after the main core's reset, and its outputs in those cycles are not
+compared. Comparison restarts in the first RUN cycle, and it sees idle
+outputs on both sides for its first three compares, because both cores have
+been in reset for far longer than the skew. A pair that returned to RUN less
+than three cycles after the fence would compare stale shadow outputs and
+raise a mismatch with no fault. After the restart the
+cores run the program from its start, and the verified retire stream continues
+with the program's first instruction.
+
+6.4  FENCED, HELD, pair reset and hold
+--------------------------------------
+
+A pair that takes a token with none left (overdraw, section 7.2) is fenced and
+drained, and then stays in FENCED with both cores in reset and
+``irq_fatal_o[p]`` high. A pair in HELD behaves the same way. A software pair
+reset is the only way out of FENCED and HELD.
+
+A software pair reset is started by writing 1 to ``PAIR_CTRL.RESET``. It runs
+the fence, drain, clear and 16-cycle reset from any state and ends in RUN. It
+does not touch the registers, the record queues, the counters or any other
+pair.
+
+``PAIR_CTRL.HOLD`` keeps a pair in RESET, with its cores in reset, for as long
+as it is set. Setting HOLD in RUN has no effect until the next reset, so
+software stops a pair by writing RESET and HOLD as 1 in one write. A pair whose
+16 cycles have passed leaves RESET in the cycle after HOLD is cleared.
+
+6.5  Rollback
+-------------
+
+*(rollback build, not in this build)* A mismatch runs this sequence:
+
+1. Fence and drain as in section 6.2.
+2. Restore: the 81 golden words are read, corrected through a SECDED decoder
+   and sent to both cores, one per cycle. A corrected single-bit error raises
+   ``EVT_GOLDEN_SINGLE``. A double-bit error ends the restore in HELD.
+3. Release: both cores leave reset and the retry count increments.
+
+The retry count clears when K instructions (``RETRY_WINDOW``) have committed
+without a mismatch. A mismatch that arrives with the retry count at 3 ends in
+HELD. A pair therefore runs its first try and three retries. A mismatch while the
+golden state is unusable also ends in HELD. The comparator is off during DRAIN
+and RESTORE, and a second fault in that window does not start a second
+rollback. A mismatch is followed by both cores running again within 120 cycles,
+not counting the cycles spent waiting for AXI responses (section 14).
+
+6.6  Golden file
+----------------
+
+*(rollback build, not in this build)* The golden state is x1 to x31, f0 to
+f31, the 16 CSR slots, the next PC and the retire count, 81 words in all. Each
+is a (72,64) SECDED codeword. It is written only by committed records: a
+register write to its word, a CSR write to its slot, the final record's
+``next_pc`` to the PC word, and one count per committed instruction.
+
+After each block reset and each pair reset all 81 words are written with
+defined values and valid check bits: the reset vector in the PC word, and zero
+in each register, CSR slot and the retire count. The reset vector is a
+constant of the rollback build equal to the cores' own. The register words sit
+in a register file with one write port. Initialisation takes at least 64
+cycles, and the pair stays in RESET until it is finished. A rollback soon
+after a reset therefore restores the reset state.
+
+7  Fill Arbitration and Token Buckets
+=====================================
+
+7.1  Arbitration
+----------------
+
+Each pair has three read sources: the two fill slots (AXI read kinds 0 and 1)
+and the device load (kind 2). Inside a pair the classes are served in this
+order, highest first: device load, error refetch, demand fill, prefetch. At
+most one read is granted per cycle, and a read granted in cycle t is presented
+on AR in cycle t+1.
+
+Between pairs, grants are weighted round-robin. Pair p has a weight of 1 to 4
+(``ARB_WEIGHT``) and keeps the grant for up to that many consecutive grants
+while it requests. A pair that is not in RUN gets no grant and is not counted
+as waiting.
+
+Every requesting pair that is in RUN and not demoted is granted within four
+grants, its own included. The arbiter keeps a wait count per pair, the number
+of grants to other pairs since it started waiting. A waiting pair that is not
+demoted has a slack of 3 minus its wait count. The weighted choice stands only
+when, for k = 0, 1 and 2, at most k of the other waiting pairs have a slack of
+k or less. Otherwise the pair with the least slack is granted, ties broken in
+round-robin order.
+
+7.2  Token buckets
+------------------
+
+Each pair has a token bucket of depth D (``BUCKET`` [3:0], 1 to 15), which is
+full after a block reset and after a pair clear. While the bucket holds fewer
+than D tokens a refill counter runs, and each time it reaches P (``BUCKET``
+[31:16]) it adds one token and restarts. The counter is held at zero while the
+bucket is full, and the first refill comes P cycles after the first take. The table below lists what
+takes a token.
+
+=============================================  ======  ==============================
+Case                                           Tokens  When
+=============================================  ======  ==============================
+error refetch after a data error               1       when the refetch is decided
+error refetch after a tag parity invalidation  1       when the refetch is decided
+demand fill ending in an error response        1       at the error beat
+error refetch ending in an error response      1       at the error beat
+prefetch ending in an error response           0
+device load or store error                     0
+=============================================  ======  ==============================
+
+A pair is demoted as soon as its bucket holds fewer than D tokens, and
+promoted when it is full again. A demoted pair has at most one read in flight,
+counted from grant to last beat, and is granted only when no pair that is not
+demoted requests. A token taken with none left is an overdraw. The pair is
+then fenced and ends in FENCED (section 6.4). Two tokens can be taken in one
+cycle, and both count.
+
+``PAIR_STATUS`` shows the tokens and the demotion of each pair.
+
+8  AXI4 Master Behaviour
+========================
+
+8.1  IDs
+--------
+
+The ID is {pair[1:0], kind[1:0]}. The table below lists the kinds.
+
+=========  ======  ===================================  ===========================
+Channel    Kind    Source                               Outstanding per ID
+=========  ======  ===================================  ===========================
+read       0       fill slot 0                          1
+read       1       fill slot 1                          1
+read       2       device load                          1
+read       3       not used
+write      0       store stream                         up to 8
+write      1 to 3  not used
+=========  ======  ===================================  ===========================
+
+8.2  Transfer forms
+-------------------
+
+The table below gives the address channel fields of each transfer.
+
+==============  ==============================  ======  ======  =======  ======  ======
+Transfer        Address                         LEN     SIZE    BURST    CACHE   PROT
+==============  ==============================  ======  ======  =======  ======  ======
+fill            critical half line, 32-byte     3       4       WRAP     0b1111  0b100
+                aligned
+prefetch        first half of the line          3       4       WRAP     0b1111  0b100
+device load     load address                    0       size    INCR     0b0000  0b000
+store           store address                   0       size    INCR     (1)     0b000
+==============  ==============================  ======  ======  =======  ======  ======
+
+(1) 0b0000 (device) when the address is in the device region, else 0b1111.
+
+A fill wraps within its 64-byte line. Beats 0 and 1 form the row of the half
+line addressed, and beats 2 and 3 the row of the other half line. For a store,
+WDATA is the core's ``wdata`` in both 64-bit halves, WSTRB has the bytes from
+``addr[3:0]`` to ``addr[3:0]`` + size - 1 set, and WLAST is high. A device load
+takes its data from RDATA in the same byte lanes.
+
+8.3  Ordering and flow control
+------------------------------
+
+ARVALID, AWVALID and WVALID stay high with stable payload until accepted. The
+AW and W of one store are presented in the same cycle, and each is held until
+its own ready. W transfers follow the order of AW. Stores of one pair are
+written in program order. Stores of different pairs are taken round-robin,
+and their order is free.
+
+Buffer space for each ID is reserved before its request is issued.
+``axi_r_ready_o`` and ``axi_b_ready_o`` are therefore high in all cycles outside
+reset.
+R beats of different IDs may interleave in any way, and responses are routed
+by ID. The master makes no exclusive or locked access.
+
+9  Background Scrubber
+======================
+
+*(scrubber build, not in this build)* Each pair has a scrubber. It walks the
+256 cache rows, checking in each read the row of all four ways and the four
+tags of the set, and then the 81 golden words (full build). It uses an array
+cycle that the fetch pipeline leaves idle. After ``SCRUB_INTERVAL`` (N) cycles
+without one it takes a forced cycle, which wins over a fetch read and over a
+fill row write. A full sweep therefore ends within 256 x (N + 1) + 81 cycles
+plus the pipeline depth, however busy the fetch port is. The golden scan
+pauses while the pair is in RESTORE.
+
+The table below gives the scrubber's response to each error.
+
+==================================  ====================================  ====================
+Error                               Response                              Event
+==================================  ====================================  ====================
+tag parity, any valid way           set invalidated                       ``EVT_SCRUB_TAG``
+data single or double, valid way    line invalidated                      ``EVT_SCRUB_DATA``
+golden single-bit                   corrected by a write-back             ``EVT_GOLDEN_SINGLE``
+golden double-bit                   golden state unusable, fatal          ``EVT_GOLDEN_DOUBLE``
+                                    interrupt
+==================================  ====================================  ====================
+
+The scrubber does not refetch and takes no token. A way that was filled or
+invalidated after the scrubber read it is skipped. A golden state marked
+unusable stays so until a block or pair reset, and the next mismatch ends in
+HELD.
+
+10  Fault Collection
+====================
+
+10.1  Events
+------------
+
+Each pair has five event sources. The table below lists them in their push
+order.
+
+=====  ==================  ===============================================
+Index  Source              Events
+=====  ==================  ===============================================
+0      fetch               fetch pipeline errors
+1      fill                fill errors
+2      store               store buffer and device load errors
+3      control             comparator, pair controller and restore
+4      scrubber            scrubber findings
+=====  ==================  ===============================================
+
+Each source raises at most one event per cycle. The table below lists the
+event types (``mln_event_e``) with their fields. Fields that do not apply are
+zero.
+
+====  ======================  ======  ====================  ====  ====  ===========================
+Code  Type                    Source  Syndrome              Way   Set   Address
+====  ======================  ======  ====================  ====  ====  ===========================
+0     ``EVT_NONE``            none
+1     ``EVT_TAG_PARITY``      0       [3:0] ways with bad         yes   fetch address
+                                      parity
+2     ``EVT_DATA_SINGLE``     0       SECDED syndrome       yes   yes   fetch address
+3     ``EVT_DATA_DOUBLE``     0       SECDED syndrome       yes   yes   fetch address
+4     ``EVT_FILL_ERROR``      1                             yes   yes   line address, [5:0] zero
+5     ``EVT_DEVICE_FETCH``    0                                   yes   fetch address
+6     ``EVT_MISMATCH``        3       [0] fetch, [1] data,
+                                      [2] retire
+7     ``EVT_STORE_ERROR``     2                                         store address
+8     ``EVT_LOAD_ERROR``      2                                         load address
+9     ``EVT_REPLAY_DIVERGE``  2                                         new load address
+10    ``EVT_TOKEN_FENCE``     3
+11    ``EVT_HELD``            3
+12    ``EVT_SCRUB_TAG``       4       [3:0] ways with bad         yes
+                                      parity
+13    ``EVT_SCRUB_DATA``      4       SECDED syndrome       yes   yes
+14    ``EVT_GOLDEN_SINGLE``   3, 4    SECDED syndrome             (1)
+15    ``EVT_GOLDEN_DOUBLE``   3, 4    SECDED syndrome             (1)
+====  ======================  ======  ====================  ====  ====  ===========================
+
+(1) The set field holds the golden word's restore target (0 to 80). Golden
+errors found during a restore come from source 3, and those found by the
+scrubber from source 4.
+
+10.2  Records and counters
+--------------------------
+
+Each pair has a record queue of four entries, and a storm in one pair cannot
+push out another pair's records. The events of a pair raised in one cycle are
+pushed in source order as space allows. A pop requested by
+``RECORD_POP`` in the same cycle frees its entry first. Each event that finds
+the queue full increments the pair's lost count, which saturates at 255.
+
+Each event also increments its pair's 16-bit saturating counter of its type,
+whether its record was kept or lost. The counter of ``EVT_NONE`` stays zero.
+``PAIR_CTRL.CLR_COUNTERS`` clears the pair's counters and lost count, and the
+events of the same cycle are counted after the clear. Records stay queued until
+popped. Neither a pair reset nor a clear of the counters removes a record.
+
+Software reads ``RECORD_W0`` to ``RECORD_W2`` and then writes ``RECORD_POP``.
+The head record reads zero when the queue is empty.
+
+10.3  Interrupts
+----------------
+
+``irq_error_o[p]`` is high while pair p's record queue is not empty.
+``irq_fatal_o[p]`` is high while pair p is FENCED or HELD or its golden state
+is unusable. Both are registered and follow their condition one cycle later.
+
+11  Register Map
+================
+
+The registers sit on APB4 with zero wait states. PREADY is high in each
+access phase outside reset and low while the block is in reset. PPROT is
+accepted and ignored. Reserved bits read zero, and writes to them are ignored.
+A write takes effect in the cycle after its access phase.
+
+An access ends with PSLVERR, and a write then changes nothing, in these cases:
+
+* an address that no register occupies,
+* a write to a read-only register,
+* a write with PSTRB other than 4'hF,
+* a write with an illegal field value (a weight of 0 or above 4, a bucket
+  depth of 0, a refill period of 0, or a scrub interval of 0).
+
+A read of the write-only ``RECORD_POP`` returns zero without error.
+
+11.1  Global registers
+----------------------
+
+The table below lists the global registers.
+
+======  ==================  ======  ==================================================  ===============
+Offset  Name                Access  Fields                                              Reset
+======  ==================  ======  ==================================================  ===============
+0x000   ``ID``              RO      [31:0] identifier                                   0x4D4C4E31
+0x004   ``BUILD``           RO      [0] ROLLBACK_EN, [1] SCRUBBER_EN, [6:4] NUM_PAIRS   0x00000040
+0x010   ``DEV_BASE_LO``     RW      [31:0] device base [31:0]                           0x40000000
+0x014   ``DEV_BASE_HI``     RW      [7:0] device base [39:32]                           0x00000000
+0x018   ``DEV_MASK_LO``     RW      [31:0] device mask [31:0]                           0xC0000000
+0x01C   ``DEV_MASK_HI``     RW      [7:0] device mask [39:32]                           0x000000FF
+0x020   ``ARB_WEIGHT``      RW      [4p+2:4p] weight of pair p, 1 to 4                  0x00001111
+0x024   ``BUCKET``          RW      [3:0] depth D, 1 to 15, [31:16] refill period P,    0x01000008
+                                    1 to 65535
+0x028   ``RETRY_WINDOW``    RW      [15:0] K                                            0x00000040
+0x02C   ``SCRUB_INTERVAL``  RW      [15:0] N, 1 to 65535                                0x00000040
+======  ==================  ======  ==================================================  ===============
+
+An address is inside the device region when ((address XOR device base) AND
+device mask) is zero. ``RETRY_WINDOW`` and ``SCRUB_INTERVAL`` have no effect in
+the base build.
+
+The refill period and the weights can be changed under traffic. The depth
+should be changed only while the pairs are held in reset, because the level of
+a bucket that is not full is not adjusted to a new depth.
+
+11.2  Pair registers
+--------------------
+
+Each pair has a window at 0x100 + 0x40 p. The table below lists the registers
+at their offset inside the window.
+
+======  ==================  ======  ==========================================================  ======
+Offset  Name                Access  Fields                                                      Reset
+======  ==================  ======  ==========================================================  ======
+0x00    ``PAIR_CTRL``       RW      [0] RESET, write 1 to start a pair reset, reads 0,          0
+                                    [1] HOLD, [2] CLR_COUNTERS, write 1 to clear the pair's
+                                    counters and lost count, reads 0
+0x04    ``PAIR_STATUS``     RO      [2:0] state, [5:4] retry count, [8] demoted, [15:12]        (1)
+                                    tokens, [16] golden unusable, [17] irq_error,
+                                    [18] irq_fatal
+0x08    ``RECORD_STATUS``   RO      [2:0] records queued (0 to 4), [15:8] lost records          0
+0x0C    ``RECORD_W0``       RO      head record: [3:0] type, [11:4] syndrome, [13:12] way,      0
+                                    [20:14] set, [25:24] pair
+0x10    ``RECORD_W1``       RO      head record address [31:0]                                  0
+0x14    ``RECORD_W2``       RO      [7:0] head record address [39:32]                           0
+0x18    ``RECORD_POP``      WO      write any value to remove the head record                   0
+0x20    ``COUNTER_k``       RO      at 0x20 + 4k for k = 0 to 7: [15:0] counter of event        0
+                                    type 2k, [31:16] counter of type 2k + 1
+======  ==================  ======  ==========================================================  ======
+
+(1) Just after a block reset ``PAIR_STATUS`` reads 0x00008000 (state RESET,
+eight tokens). Offsets 0x1C and everything from 0x200 up are unmapped, as are
+0x008, 0x00C and 0x030 to 0x0FC. A pop of an empty queue has no effect.
+
+12  Resets
+==========
+
+12.1  Block reset
+-----------------
+
+The block reset clears the control state of all units. The registers take
+their reset values, the record queues and counters are emptied, the token
+buckets are full, the cache valid bits and fill slots are cleared, and each
+pair enters RESET for 16 cycles and then RUN. Array contents are not cleared,
+because each array read is qualified by a valid bit or a commit. AXI4
+transactions in progress are abandoned, which is why the L2 must be reset with
+the block.
+
+12.2  Pair reset
+----------------
+
+A pair reset is a synchronous clear of one pair's control state, applied only
+after the pair has been fenced and its traffic drained. It clears the cache
+valid bits, replacement state and fill slots, the store buffer, the
+comparator and its delay lines, the commit queue, the replay slot, the retry
+count, and the pair's token bucket (to full), wait count and demotion. It
+does not touch the shared units, the registers, the record queue, the counters
+or another pair. Its sources are the software pair reset and the mismatch
+sequence of the base build. Because the drain comes first, no AXI4 response
+for the pair can arrive after the clear.
+
+12.3  Outputs during reset
+--------------------------
+
+No port accepts a transfer while the logic behind it is in reset. The table
+below gives the outputs while the block is in reset, and for the core ports
+also while the pair is not in RUN.
+
+========================================  ======================================================
+Output                                    Value
+========================================  ======================================================
+``dcls_core_o[p][r].rst_n``               0
+``fetch_ready``, ``data_ready``           0
+``fetch_rsp``, ``load_rsp``               valid 0
+``restore``                               valid 0 in the base build
+``dcls_trace_o[p]``                       valid 0 (block reset only)
+``axi_ar_o``, ``axi_aw_o``, ``axi_w_o``   valid 0 (block reset only)
+``axi_r_ready_o``, ``axi_b_ready_o``      0 (block reset only)
+``apb_pready_o``, ``apb_pslverr_o``       0 (block reset only)
+``apb_prdata_o``                          0 (block reset only)
+``irq_error_o``, ``irq_fatal_o``          0 (block reset only)
+========================================  ======================================================
+
+12.4  First cycle after a reset
+-------------------------------
+
+In the first cycle after the block leaves reset, an APB4 access completes
+without wait states and reads the reset values, and RREADY and BREADY are
+high. In the first cycle of RUN after a block or pair reset, the main core's
+``rst_n``, ``fetch_ready`` and ``data_ready`` are high, and a fetch or store
+presented in that cycle is accepted. The cache is empty then, and the first
+fetch misses. After a pair reset ``PAIR_STATUS`` shows RUN, a full bucket and
+no demotion, and the pair's records and counters are unchanged.
+
+13  Meeting Points
+==================
+
+The table below gives the outcome wherever two requests can meet on one
+address or resource, or states that their order is free.
+
+================================================  ==================================================================
+Meeting                                           Outcome
+================================================  ==================================================================
+fill row or tag write and a fetch read            the write wins, ``fetch_ready`` is low in that cycle
+a fetch and a line still filling                  the fetch waits for the slot, the fetch that missed gets its word
+                                                  forwarded, later fetches are answered once the line is valid
+a fetch and a failed fill of its line             see section 4.5
+tag parity error in one way while another hits    the hit is discarded, the set invalidated, the fetch refetched
+two misses to one line                            one fill, the second fetch waits for it
+store and fetch on one address                    no coherence, the fetch can return the old word until the line
+                                                  is refilled after a pair reset
+store and a device load of one pair               the load waits for the write response of every older store
+accesses of different pairs on one address        order at the L2 is free
+R beats of several IDs                            interleave freely, routed by ID
+writes of several pairs                           round-robin, order between pairs free, order within a pair kept
+forced scrubber read and fetch read, one set      the scrubber wins, ``fetch_ready`` low *(scrubber build)*
+unforced scrubber read and fetch read             the scrubber waits for an idle cycle *(scrubber build)*
+forced scrubber read and fill row write           the scrubber wins, the row write waits one cycle
+                                                  *(scrubber build)*
+fill or invalidation after a scrubber read        that way is skipped by the scrubber *(scrubber build)*
+commit and scrubber write-back, one golden word   the commit wins, the write-back is cancelled *(full build)*
+two or more events of one pair in one cycle       pushed in source order as space allows
+APB pop and an event of one pair in one cycle     the pop first, then the push
+``CLR_COUNTERS`` and an event in one cycle        the clear first, then the event is counted
+mismatch and overdraw in one cycle                the overdraw wins, the pair ends in FENCED
+overdraw while draining after a mismatch          the drain ends in FENCED
+software pair reset and a mismatch or overdraw    the software reset wins, the pair ends in RUN, both events
+in one cycle                                      are recorded
+a second mismatch during DRAIN or RESTORE         ignored, the comparator is off
+fence and a fill slot waiting for its grant       the slot is freed, its way stays invalid
+fence and a granted fill or issued device load    the read completes during DRAIN, its data is not delivered
+fence and a device load waiting for a store       the load is dropped, the store completes
+================================================  ==================================================================
+
+14  Targets
+===========
+
+The targets below are the requirements' figures. Each is measured by a test
+run by ``make test``, or by the make target named. The L2 model answers with
+its 20-cycle latency (AR handshake to first R beat) and without backpressure
+or gaps in these measurements.
+
+=====================================  ==========================  ==========================================  ============================
+Target                                 Requirement                 Measured as                                 Test
+=====================================  ==========================  ==========================================  ============================
+hit latency                            3 cycles, one fetch per     accept to response on hits, back-to-back    icache unit test,
+                                       cycle                       fetches                                     ``top_program_<name>``
+corrected instruction after a          within 32 cycles            accept of the fetch that hits the flipped   ``top_target_corrected_32``
+single-bit data error on a hit in                                  word to its response, one pair running
+an idle system
+mismatch to restart                    within 120 cycles           main output t to the shadow core's          planned (rollback build)
+*(rollback build)*                                                 ``rst_n`` rising, less DRAIN cycles with
+                                                                   an AXI read or write outstanding
+victim throughput in the pair 0        at least 90% of quiet       instructions retired per cycle by pairs 1   ``top_target_storm_victims``
+error storm                                                        to 3 over a fixed window, against the same
+                                                                   run with pair 0's fills answered OKAY
+victim fill latency in the storm       every fill within 48        first cycle of the pair's read request      ``top_target_storm_victims``,
+                                       cycles                      (``pair_arb_rd_req``) to the cycle after    ``top_r6_storm``
+                                                                   its last R beat
+grant bound                            four fills                  grants to others while a pair in RUN and    arbiter unit test,
+                                                                   not demoted waits, at most three            ``make formal``
+sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      planned (scrubber build)
+                                       pipeline depth              port busy, fills in flight and N = 1
+clock                                  575 MHz, slow corner        no negative slack after routing             ``make synth``, ``make pnr``
+=====================================  ==========================  ==========================================  ============================
+
+In the storm, every fill read of pair 0 is answered with SLVERR on its first
+beat, and pairs 1 to 3 run a loop larger than the cache. No target has been
+measured yet.
+
+15  Protocol Models
+===================
+
+The replay and ordering rules of sections 5 and 6 were model-checked with two
+Murphi models before the RTL was written. Both are run by ``make model``,
+outside CI, with the rollback build's rules.
+
+15.1  Models and runs
+---------------------
+
+The table below lists the models with their size and result.
+
+=================  ===========  ===============================================  ======  ========  =======
+Model              Level        Contents                                         States  Time      Result
+=================  ===========  ===============================================  ======  ========  =======
+``message.m``      message      main and shadow core running a store, a device   871     < 0.1 s   no error
+                                load and a register write, replayed after
+                                restore, comparator with latch, store buffer of
+                                two entries, replay slot, AXI reads and writes
+                                with responses, pair controller with fence,
+                                drain and restore, two faults on any message
+``pipeline.m``     cycle        the same core pair running three stores, a       1568    < 0.1 s   no error
+                                two-record instruction and two device loads,
+                                two-cycle delay lines, compare with latch,
+                                store buffer of two entries with its full
+                                stall, commit queue of two entries, replay
+                                slot, device load issue, two faults
+=================  ===========  ===============================================  ======  ========  =======
+
+Both models check that no unverified store is written, that each verified
+store is written once, that no device load is read twice, that
+commits and the verified retire stream follow program order, that the state
+restored equals the state after the last committed instruction, and that
+every run can end (no deadlock). A fault in the message model corrupts a
+core output, fails a fetch, or turns a read or write response into an error.
+A fault in the cycle model corrupts the shadow core's output in one cycle.
+Each model also asserts that no component receives a message or input that
+its state does not expect. It also covers the cases that the rules address,
+and a model that no longer reaches them fails.
+
+The run also switches each review fix off in turn and requires a
+counterexample. The table below lists them.
+
+=============  =====================  =======================================================
+Model          Fix switched off       Counterexample
+=============  =====================  =======================================================
+message        mismatch latch (R1)    a clean compare after a mismatch commits a younger
+                                      instruction first
+message        drop unissued loads    a fetch-channel mismatch while a verified device load
+               at the fence (R2)      waits for a store's write response, and the drain
+                                      never ends
+message        status in the replay   a load that returned SLVERR is replayed as OKAY and
+               slot (R3)              commits a different value
+message        HELD on a commit at    a fetch error at the load's PC after a rollback commits
+               the slot PC (S4)       a trap record, frees the slot, and the handler's return
+                                      reads the device again
+cycle          slot PC from the       the slot records the PC before the load's (no fault
+               compare point          needed)
+cycle          store with its final   a store waiting for a full buffer is committed through
+               record (S1)            its record, dropped at the fence, and never written
+cycle          drop unissued loads    as in the message model
+               at the fence (R2)
+=============  =====================  =======================================================
+
+15.2  What the models leave out
+-------------------------------
+
+The models are reduced to keep each run well under the five-minute limit.
+They leave out the instruction cache, fills and the fill arbiter, the token
+buckets, the scrubber, golden-file ECC errors, the retry window K, interrupts
+(only fetch errors trap), the base build's restart, and the software pair
+reset. The message model uses a retry limit of one, so that a second mismatch
+reaches HELD, and bounds the main core's lead over the shadow core to two
+outputs. The cycle model compares the data and retire channels only, uses
+buffers of two entries instead of eight and four, at most two records per
+instruction, and a restore of two cycles instead of 81.
+
+15.3  Findings
+--------------
+
+The models reproduced each review fix that they cover and found three more
+rules, which this specification now states:
+
+1. The replay slot takes its PC, and is freed, at the compare of the final
+   record, not at the commit queue's output (section 5.4).
+2. A younger store cannot pass an older device load on the bus, because the
+   core presents the store only after the load has retired (section 3.3). The
+   store buffer therefore needs no rule for that order.
+3. Comparison restarts cleanly only when both cores have been in reset for at
+   least three cycles, which the 16-cycle reset and the 81-word restore both
+   exceed (section 6.3).
