@@ -9,6 +9,7 @@ JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
 -include dv/top/top.mk
+include mutants/mutants.mk
 
 .PHONY: all ci lint test elab formal model synth clean tools-check
 

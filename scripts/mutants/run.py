@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : runs each enabled mutant against its unit test
+# ============================================================================
+
+import argparse
+import collections
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+
+FIELDS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "status")
+COPIED = ("rtl", "dv", "scripts", "formal")
+SIM_VARIABLES = ("SIM_RUN", "SIM_RANDOM_INIT", "SIM_RANDOM_INIT_MODULE")
+
+# A time-out is no kill, and a row whose line is gone leaves the table like one that does not build
+SUMMARY = {"killed": "killed", "survived": "survived", "timed out": "survived",
+           "not built": "not built", "line gone": "not built"}
+
+
+def entries(path):
+    lines = path.read_text().splitlines() if path.exists() else []
+    return [line.split("#", 1)[0].split() for line in lines if line.split("#", 1)[0].strip()]
+
+
+# ============================================================================
+# One copy, one test
+# ============================================================================
+
+def prepare(directory, row, links):
+    shutil.rmtree(directory, ignore_errors=True)
+    for name in COPIED:
+        if pathlib.Path(name).is_dir():
+            shutil.copytree(name, directory / name, symlinks=True)
+    for link in links:
+        (directory / link).parent.mkdir(parents=True, exist_ok=True)
+        (directory / link).symlink_to(pathlib.Path(link).resolve())
+    if row is None:
+        return True
+
+    source = directory / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    source.write_text("".join(lines))
+    return True
+
+
+def builds(directory):
+    # The copy's RTL is elaborated by slang first, so that a fault the
+    # simulator refuses to compile is not counted as a kill.
+    sources = sorted(str(path.relative_to(directory)) for path in (directory / "rtl").glob("*.sv"))
+    with open(directory / "build_check.log", "w") as log:
+        return subprocess.run(["slang", "--quiet", *sources], cwd=directory, stdout=log,
+                              stderr=subprocess.STDOUT).returncode == 0
+
+
+def simulate(directory, test, timeout):
+    name, file_list, top, seed, *options = test
+    command = shlex.split(os.environ["SIM_RUN"]) + ["-f", file_list, "--top", top, "--seed", seed]
+    for option in options:
+        if option.startswith("random-init="):
+            command += shlex.split(os.environ["SIM_RANDOM_INIT"] + seed)
+            command += shlex.split(os.environ["SIM_RANDOM_INIT_MODULE"]) + [option.split("=", 1)[1]]
+        else:
+            command.append(option)
+
+    log_path = directory / f"{name}.log"
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timed out"
+    text = log_path.read_text(errors="replace")
+    clean = re.search(r"\bPASS\b", text) and not re.search(r"\b(ERROR|FAIL|FATAL)\b", text)
+    return "passed" if code == 0 and clean else "failed"
+
+
+def run_mutant(row, test, arguments):
+    directory = arguments.build / row["id"]
+    if not prepare(directory, row, arguments.link):
+        return "line gone"
+    if not builds(directory):
+        return "not built"
+    result = simulate(directory, test, arguments.timeout)
+    return {"passed": "survived", "failed": "killed"}.get(result, result)
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the enabled rows of the mutant table.")
+    parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("mutants/table.tsv"))
+    parser.add_argument("--enabled", type=pathlib.Path, default=pathlib.Path("mutants/enabled.list"))
+    parser.add_argument("--waived", type=pathlib.Path, default=pathlib.Path("mutants/waived.list"))
+    parser.add_argument("--tests", type=pathlib.Path, action="append", default=[])
+    parser.add_argument("--link", action="append", default=[])
+    parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("build/mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=float, default=900)
+    arguments = parser.parse_args()
+    if not all(name in os.environ for name in SIM_VARIABLES):
+        sys.exit(f"run: {', '.join(SIM_VARIABLES)} must be set")
+    if not arguments.table.exists():
+        sys.exit(f"run: {arguments.table} is missing")
+
+    # Lists and the enabled rows
+    tests = {words[0]: words for path in arguments.tests or [pathlib.Path("dv/tests.list")]
+             for words in entries(path)}
+    enabled = {words[0] for words in entries(arguments.enabled)}
+    waived = {words[0]: words[1:] for words in entries(arguments.waived)}
+    if len(waived) > 2 or not all(waived.values()):
+        sys.exit(f"run: {arguments.waived} allows at most two rows, each with a reason")
+    lines = arguments.table.read_text().splitlines()
+    chosen = {index: dict(zip(FIELDS, line.split("\t") + [""])) for index, line in enumerate(lines)
+              if line.strip() and not line.startswith("#") and line.split("\t")[7] in enabled}
+    if not chosen:
+        sys.exit(f"run: no row of {arguments.table} has a test named in {arguments.enabled}")
+    needed = sorted({row["test"] for row in chosen.values()})
+    if set(needed) - set(tests):
+        sys.exit(f"run: not in the test lists: {' '.join(sorted(set(needed) - set(tests)))}")
+
+    # Every enabled test must pass on an unchanged copy first
+    baseline = arguments.build / "baseline"
+    prepare(baseline, None, arguments.link)
+    if not builds(baseline):
+        sys.exit(f"run: the unchanged RTL does not elaborate, see {baseline}/build_check.log")
+    with concurrent.futures.ThreadPoolExecutor(max(1, arguments.jobs)) as pool:
+        results = pool.map(lambda name: simulate(baseline, tests[name], arguments.timeout), needed)
+        broken = [name for name, result in zip(needed, results) if result != "passed"]
+        if broken:
+            sys.exit(f"run: tests fail without a mutant: {' '.join(broken)} (logs in {baseline})")
+        futures = {index: pool.submit(run_mutant, row, tests[row["test"]], arguments)
+                   for index, row in chosen.items()}
+        for index, future in futures.items():
+            chosen[index]["status"] = future.result()
+
+    # Statuses back into the table, other rows untouched
+    for index, row in chosen.items():
+        lines[index] = "\t".join(row[field] for field in FIELDS)
+    arguments.table.write_text("\n".join(lines) + "\n")
+
+    counts = collections.Counter(SUMMARY[row["status"]] for row in chosen.values())
+    failing = []
+    for row in chosen.values():
+        survived = SUMMARY[row["status"]] == "survived"
+        waiver = " (waived)" if survived and row["id"] in waived else ""
+        if survived and not waiver:
+            failing.append(row["id"])
+        print(f"{row['id']}  {row['status']:<9}  {row['file']}:{row['line']}  {row['operator']}{waiver}")
+    print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['not built']} not built")
+    if failing:
+        print(f"survivors not waived: {' '.join(failing)}")
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
