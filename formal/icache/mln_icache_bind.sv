@@ -1,0 +1,23 @@
+// ============================================================================
+// mln_icache_bind.sv : binds the proof properties into the cache
+// ============================================================================
+
+module mln_icache_bind;
+
+  bind mln_icache mln_icache_props u_props (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_icache_flush_i(ctrl_icache_flush_i),
+      .ctrl_icache_clear_i(ctrl_icache_clear_i),
+      .icache_core_rsp_o  (icache_core_rsp_o),
+      .pipe_f3_fetch      (pipe_f3_fetch),
+      .pipe_f3_hit        (pipe_f3_hit),
+      .pipe_f3_code       (pipe_f3_code),
+      .pipe_f2_fetch      (pipe_f2_fetch),
+      .fwd_valid          (fwd_valid),
+      .replay_wait        (replay_wait),
+      .replay_count       (replay_count),
+      .replay_issued      (replay_issued)
+  );
+
+endmodule

@@ -1,0 +1,605 @@
+// ============================================================================
+// mln_icache.sv : instruction cache with SECDED and tag parity
+// ============================================================================
+
+module mln_icache
+  import mln_pkg::*;
+  import mln_icache_pkg::*;
+#(
+    parameter int unsigned PAIR_ID = 0
+) (
+    input  logic                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                            ctrl_icache_run_i,
+    input  logic                            ctrl_icache_block_i,
+    input  logic                            ctrl_icache_flush_i,
+    input  logic                            ctrl_icache_clear_i,
+    output logic                            icache_ctrl_busy_o,
+    input  mln_cfg_t                        cfg_i,
+    input  mln_fetch_req_t                  core_icache_req_i,
+    output logic                            icache_core_ready_o,
+    output mln_fetch_rsp_t                  icache_core_rsp_o,
+    output mln_rd_req_t    [FILL_SLOTS-1:0] icache_arb_rd_req_o,
+    input  logic           [FILL_SLOTS-1:0] arb_icache_grant_i,
+    input  mln_rd_rsp_t                     axi_icache_rd_rsp_i,
+    output logic           [           1:0] icache_arb_token_take_o,
+    input  mln_scrub_req_t                  scrub_icache_req_i,
+    output logic                            icache_scrub_ack_o,
+    output mln_event_t                      icache_fcu_fetch_event_o,
+    output mln_event_t                      icache_fcu_fill_event_o,
+    output mln_event_t                      icache_fcu_scrub_event_o
+);
+
+  if (PAIR_ID >= NUM_PAIRS) begin : g_pair_id_check
+    $error("mln_icache: PAIR_ID %0d out of range", PAIR_ID);
+  end
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  logic                                                       kill;
+
+  // Array schedule
+  logic                                                       scrub_valid;
+  logic                                                       scrub_forced;
+  logic                                                       row_pending_any;
+  logic                                                       row_urgent;
+  logic                                                       array_free;
+  logic                                                       pipe_open;
+  logic                                                       fetch_open;
+  logic                                                       pipe_busy;
+  logic                                                       write_go;
+  logic                    [ FILL_SLOTS-1:0]                  slot_write_go;
+  logic                                                       probe_go;
+  logic                                                       replay_go;
+  logic                                                       fetch_go;
+  logic                                                       scrub_unforced;
+  logic                                                       scrub_go;
+  logic                                                       data_read;
+  logic                                                       tag_read;
+  logic                    [  ROW_IDX_W-1:0]                  array_row;
+  logic                    [      SET_W-1:0]                  array_set;
+
+  // Arrays
+  logic                    [ CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata;
+  logic                    [ CACHE_WAYS-1:0][   ROW_BITS-1:0] data_rdata;
+  logic                    [ CACHE_SETS-1:0][ CACHE_WAYS-1:0] valid_q;
+  logic                    [ CACHE_SETS-1:0][     PLRU_W-1:0] plru_q;
+
+  // Next-line probe
+  logic                                                       probe_valid_q;
+  logic                    [     LINE_W-1:0]                  probe_line_q;
+
+  // Pipeline
+  mln_icache_op_e                                             pipe_f1_op;
+  logic                    [     ADDR_W-1:0]                  pipe_f1_addr;
+  logic                    [TRACK_IDX_W-1:0]                  pipe_f1_idx;
+  logic                    [      SET_W-1:0]                  pipe_f2_set;
+  logic                    [      SET_W-1:0]                  pipe_f3_set;
+  logic                                                       pipe_deliver;
+  logic                                                       pipe_deliver_error;
+  logic                    [       XLEN-1:0]                  pipe_deliver_data;
+  logic                                                       pipe_squash;
+  mln_icache_wait_e                                           pipe_wait;
+  logic                    [     SLOT_W-1:0]                  pipe_wait_slot;
+  logic                                                       pipe_wait_owner;
+  logic                                                       pipe_mark;
+  logic                                                       pipe_mark_hint_valid;
+  logic                    [      WAY_W-1:0]                  pipe_mark_hint_way;
+  mln_icache_alloc_t                                          pipe_alloc;
+  logic                                                       pipe_token;
+  mln_icache_valid_upd_t                                      pipe_valid_upd;
+  mln_icache_plru_upd_t                                       pipe_plru_upd;
+  logic                                                       pipe_probe;
+  logic                    [     LINE_W-1:0]                  pipe_probe_line;
+  mln_event_t                                                 pipe_event;
+  logic                                                       pipe_f2_lookup;
+  logic                                                       pipe_f2_fetch;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_match;
+  logic                                                       pipe_f3_fetch;
+  logic                    [TRACK_IDX_W-1:0]                  pipe_f3_idx;
+  logic                    [     ADDR_W-1:0]                  pipe_f3_addr;
+  logic                                                       pipe_f3_hit;
+  logic                    [ ECC_CODE_W-1:0]                  pipe_f3_code;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f3_parity;
+
+  // Replay queue
+  logic                    [TRACK_IDX_W-1:0]                  replay_tail_idx;
+  logic                                                       replay_accept_ok;
+  logic                                                       replay_issue_valid;
+  logic                    [TRACK_IDX_W-1:0]                  replay_issue_idx;
+  logic                    [     ADDR_W-1:0]                  replay_issue_addr;
+  logic                    [TRACK_IDX_W-1:0]                  replay_head_idx;
+  mln_icache_entry_t                                          replay_head_entry;
+  logic                                                       fwd_valid;
+  logic                                                       fwd_error;
+  logic                    [       XLEN-1:0]                  fwd_data;
+  mln_icache_wait_e                                           replay_wait;
+  logic                    [TRACK_PTR_W-1:0]                  replay_count;
+  logic                    [TRACK_PTR_W-1:0]                  replay_issued;
+
+  // Fill slots
+  logic                                                       beat_fill;
+  logic                                                       beat_valid;
+  logic                    [     SLOT_W-1:0]                  beat_slot;
+  logic                                                       beat_error;
+  logic                    [BEAT_CODE_W-1:0]                  beat_code;
+  mln_icache_beat_t                                           beat;
+  mln_icache_slot_status_t [ FILL_SLOTS-1:0]                  slot_status;
+  mln_icache_slot_state_e  [ FILL_SLOTS-1:0]                  slot_state;
+  logic                    [ FILL_SLOTS-1:0]                  slot_half;
+  logic                    [ FILL_SLOTS-1:0][ BEAT_CNT_W-1:0] slot_beat_count;
+  mln_icache_row_write_t   [ FILL_SLOTS-1:0]                  slot_row_write;
+  logic                    [ FILL_SLOTS-1:0]                  slot_error_first;
+  logic                    [ FILL_SLOTS-1:0]                  slot_row_overrun;
+  logic                    [ FILL_SLOTS-1:0]                  slot_busy;
+  mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
+
+  // Scrub check
+  logic                    [      SET_W-1:0]                  scrub_f2_set;
+  logic                    [      SET_W-1:0]                  scrub_f3_set;
+  logic                    [ CACHE_WAYS-1:0]                  scrub_f2_touch;
+  logic                    [ CACHE_WAYS-1:0]                  scrub_f3_touch;
+  mln_icache_valid_upd_t                                      scrub_valid_upd;
+  mln_event_t                                                 scrub_event;
+
+  // Outputs
+  mln_fetch_rsp_t                                             rsp_next;
+  mln_fetch_rsp_t                                             rsp_q;
+  mln_event_t                                                 fetch_event_q;
+  mln_event_t                                                 fill_event_q;
+  mln_event_t                                                 scrub_event_q;
+  logic                    [            1:0]                  token_q;
+
+  assign kill = ctrl_icache_flush_i || ctrl_icache_clear_i;
+
+  // ==========================================================================
+  // Array schedule
+  // ==========================================================================
+
+  // Priority: forced scrub, row writes, probe, replay, new fetch, unforced scrub.
+  // A row that has waited one cycle goes ahead of a forced scrub read, because
+  // the slot's next row can complete in the following cycle.
+  always_comb begin
+    row_pending_any = 1'b0;
+    row_urgent      = 1'b0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      row_pending_any |= slot_row_write[s].valid;
+      row_urgent |= slot_row_write[s].valid && slot_row_write[s].waited;
+    end
+  end
+
+  // The reset input gates the handshakes, so nothing is accepted during reset
+  // and a fetch presented across it is accepted in the first cycle after.
+  assign scrub_valid    = rst_ni && scrub_icache_req_i.valid;
+  assign scrub_forced   = scrub_valid && scrub_icache_req_i.forced && !row_urgent;
+  assign write_go       = !scrub_forced && row_pending_any;
+  assign array_free     = rst_ni && !scrub_forced && !row_pending_any;
+  assign pipe_open      = array_free && ctrl_icache_run_i && !kill;
+  assign probe_go       = pipe_open && probe_valid_q;
+  assign replay_go      = pipe_open && !probe_valid_q && replay_issue_valid;
+  assign fetch_open     = pipe_open && !probe_valid_q && replay_accept_ok;
+  assign fetch_go       = icache_core_ready_o && core_icache_req_i.valid;
+  assign pipe_busy      = probe_go || replay_go || fetch_go;
+  assign scrub_unforced = array_free && scrub_valid && !scrub_icache_req_i.forced && !pipe_busy;
+  assign scrub_go       = scrub_forced || scrub_unforced;
+
+  // Slots filling the same way in different sets share its macros, so the row
+  // that has waited goes first, else slot 0.
+  always_comb begin
+    slot_write_go = '0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      slot_write_go[s] = write_go && slot_row_write[s].valid;
+    end
+    if (slot_write_go[0] && slot_write_go[1] && slot_row_write[0].way == slot_row_write[1].way) begin
+      if (slot_row_write[1].waited && !slot_row_write[0].waited) slot_write_go[0] = 1'b0;
+      else slot_write_go[1] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    pipe_f1_op   = OP_NONE;
+    pipe_f1_addr = core_icache_req_i.addr;
+    pipe_f1_idx  = replay_tail_idx;
+    if (fetch_go) begin
+      pipe_f1_op = OP_FETCH;
+    end else if (replay_go) begin
+      pipe_f1_op   = OP_FETCH;
+      pipe_f1_addr = replay_issue_addr;
+      pipe_f1_idx  = replay_issue_idx;
+    end else if (probe_go) begin
+      pipe_f1_op   = OP_PROBE;
+      pipe_f1_addr = {probe_line_q, {LINE_OFFSET_W{1'b0}}};
+    end
+  end
+
+  assign data_read = fetch_go || replay_go || scrub_go;
+  assign tag_read  = fetch_go || replay_go || probe_go || scrub_go;
+  assign array_row = scrub_go ? scrub_icache_req_i.row : row_of(pipe_f1_addr);
+  assign array_set = array_row[ROW_IDX_W-1:1];
+
+  // ==========================================================================
+  // Arrays
+  // ==========================================================================
+
+  for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_way
+    localparam int unsigned WAY = w;
+
+    logic                   row_write_go;
+    logic                   tag_write_go;
+    logic [  ROW_IDX_W-1:0] write_row;
+    logic [TAG_ENTRY_W-1:0] write_tag_entry;
+    logic [   ROW_BITS-1:0] write_data;
+    logic                   data_req;
+    logic                   tag_req;
+    logic [  ROW_IDX_W-1:0] data_addr;
+    logic [      SET_W-1:0] tag_addr;
+
+    always_comb begin
+      row_write_go    = 1'b0;
+      tag_write_go    = 1'b0;
+      write_row       = slot_row_write[0].row;
+      write_tag_entry = slot_row_write[0].tag_entry;
+      write_data      = slot_row_write[0].data;
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        if (slot_write_go[s] && slot_row_write[s].way == WAY_W'(WAY)) begin
+          row_write_go    = 1'b1;
+          tag_write_go    = slot_row_write[s].tag_write;
+          write_row       = slot_row_write[s].row;
+          write_tag_entry = slot_row_write[s].tag_entry;
+          write_data      = slot_row_write[s].data;
+        end
+      end
+    end
+
+    assign data_req  = data_read || row_write_go;
+    assign data_addr = row_write_go ? write_row : array_row;
+    assign tag_req   = tag_read || tag_write_go;
+    assign tag_addr  = tag_write_go ? write_row[ROW_IDX_W-1:1] : array_set;
+
+    mln_ram_sp #(
+        .DEPTH(CACHE_ROWS),
+        .WIDTH(ROW_BITS)
+    ) u_data_ram (
+        .clk_i  (clk_i),
+        .req_i  (data_req),
+        .we_i   (row_write_go),
+        .addr_i (data_addr),
+        .wdata_i(write_data),
+        .rdata_o(data_rdata[w])
+    );
+
+    mln_ram_sp #(
+        .DEPTH(CACHE_SETS),
+        .WIDTH(TAG_ENTRY_W)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .req_i  (tag_req),
+        .we_i   (tag_write_go),
+        .addr_i (tag_addr),
+        .wdata_i(write_tag_entry),
+        .rdata_o(tag_rdata[w])
+    );
+  end
+
+  // ==========================================================================
+  // Valid bits and pseudo-LRU
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      fill_valid_upd[s]       = '0;
+      fill_valid_upd[s].valid = slot_write_go[s] && slot_row_write[s].last;
+      fill_valid_upd[s].set   = slot_row_write[s].row[ROW_IDX_W-1:1];
+      fill_valid_upd[s].ways  = CACHE_WAYS'(1'b1) << slot_row_write[s].way;
+    end
+  end
+
+  function automatic logic [CACHE_WAYS-1:0] upd_ways(input mln_icache_valid_upd_t upd,
+                                                     input logic [SET_W-1:0] set);
+    return (upd.valid && upd.set == set) ? upd.ways : '0;
+  endfunction
+
+  logic [CACHE_SETS-1:0]                 valid_en;
+  logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_next;
+  logic [CACHE_SETS-1:0]                 plru_en;
+
+  // A fill finishing its line wins over a clear of the same way
+  always_comb begin
+    for (int unsigned i = 0; i < CACHE_SETS; i++) begin
+      logic [CACHE_WAYS-1:0] clear_ways;
+      logic [CACHE_WAYS-1:0] set_ways;
+      clear_ways = upd_ways(pipe_valid_upd, SET_W'(i)) | upd_ways(scrub_valid_upd, SET_W'(i));
+      set_ways   = '0;
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        set_ways |= upd_ways(fill_valid_upd[s], SET_W'(i));
+      end
+      valid_en[i] = ctrl_icache_clear_i || (|clear_ways) || (|set_ways);
+      valid_next[i] = ctrl_icache_clear_i ? '0 : ((valid_q[i] & ~clear_ways) | set_ways);
+      plru_en[i] = ctrl_icache_clear_i || (pipe_plru_upd.valid && pipe_plru_upd.set == SET_W'(i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < CACHE_SETS; i++) begin
+        if (valid_en[i]) valid_q[i] <= valid_next[i];
+        if (plru_en[i]) plru_q[i] <= ctrl_icache_clear_i ? '0 : pipe_plru_upd.bits;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Next-line probe
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_valid_q <= 1'b0;
+      probe_line_q  <= '0;
+    end else if (kill) begin
+      probe_valid_q <= 1'b0;
+    end else if (pipe_probe) begin
+      probe_valid_q <= 1'b1;
+      probe_line_q  <= pipe_probe_line;
+    end else if (probe_go) begin
+      probe_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Fetch pipeline
+  // ==========================================================================
+
+  mln_icache_pipe u_pipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .kill_i           (kill),
+      .device_base_i    (cfg_i.device_base),
+      .device_mask_i    (cfg_i.device_mask),
+      .f1_op_i          (pipe_f1_op),
+      .f1_addr_i        (pipe_f1_addr),
+      .f1_idx_i         (pipe_f1_idx),
+      .tag_rdata_i      (tag_rdata),
+      .data_rdata_i     (data_rdata),
+      .f2_set_o         (pipe_f2_set),
+      .f2_valid_i       (valid_q[pipe_f2_set]),
+      .f3_set_o         (pipe_f3_set),
+      .f3_valid_i       (valid_q[pipe_f3_set]),
+      .f3_plru_i        (plru_q[pipe_f3_set]),
+      .slot_i           (slot_status),
+      .head_refetch_i   (replay_head_entry.refetch),
+      .head_hint_valid_i(replay_head_entry.hint_valid),
+      .head_hint_way_i  (replay_head_entry.hint_way),
+      .deliver_o        (pipe_deliver),
+      .deliver_error_o  (pipe_deliver_error),
+      .deliver_data_o   (pipe_deliver_data),
+      .squash_o         (pipe_squash),
+      .wait_o           (pipe_wait),
+      .wait_slot_o      (pipe_wait_slot),
+      .wait_owner_o     (pipe_wait_owner),
+      .mark_o           (pipe_mark),
+      .mark_hint_valid_o(pipe_mark_hint_valid),
+      .mark_hint_way_o  (pipe_mark_hint_way),
+      .alloc_o          (pipe_alloc),
+      .token_o          (pipe_token),
+      .valid_upd_o      (pipe_valid_upd),
+      .plru_upd_o       (pipe_plru_upd),
+      .probe_o          (pipe_probe),
+      .probe_line_o     (pipe_probe_line),
+      .event_o          (pipe_event),
+      .f2_lookup_o      (pipe_f2_lookup),
+      .f2_fetch_o       (pipe_f2_fetch),
+      .f2_match_o       (pipe_f2_match),
+      .f3_fetch_o       (pipe_f3_fetch),
+      .f3_idx_o         (pipe_f3_idx),
+      .f3_addr_o        (pipe_f3_addr),
+      .f3_hit_o         (pipe_f3_hit),
+      .f3_code_o        (pipe_f3_code),
+      .f3_parity_o      (pipe_f3_parity)
+  );
+
+  // ==========================================================================
+  // Replay queue
+  // ==========================================================================
+
+  // Beats of the two fill kinds
+  assign beat_fill  = axi_icache_rd_rsp_i.kind < AXI_KIND_W'(FILL_SLOTS);
+  assign beat_valid = axi_icache_rd_rsp_i.valid && beat_fill;
+  assign beat_slot  = axi_icache_rd_rsp_i.kind[SLOT_W-1:0];
+  assign beat_error = axi_icache_rd_rsp_i.resp[1];
+
+  mln_icache_replay u_replay (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (kill),
+      .push_i           (fetch_go),
+      .push_addr_i      (core_icache_req_i.addr),
+      .tail_idx_o       (replay_tail_idx),
+      .accept_ok_o      (replay_accept_ok),
+      .issue_valid_o    (replay_issue_valid),
+      .issue_idx_o      (replay_issue_idx),
+      .issue_addr_o     (replay_issue_addr),
+      .issue_i          (replay_go),
+      .head_idx_o       (replay_head_idx),
+      .head_entry_o     (replay_head_entry),
+      .deliver_i        (pipe_deliver),
+      .squash_i         (pipe_squash),
+      .wait_i           (pipe_wait),
+      .wait_slot_i      (pipe_wait_slot),
+      .wait_owner_i     (pipe_wait_owner),
+      .mark_i           (pipe_mark),
+      .mark_hint_valid_i(pipe_mark_hint_valid),
+      .mark_hint_way_i  (pipe_mark_hint_way),
+      .slot_state_i     (slot_state),
+      .slot_half_i      (slot_half),
+      .slot_beat_count_i(slot_beat_count),
+      .beat_valid_i     (beat_valid),
+      .beat_slot_i      (beat_slot),
+      .beat_error_i     (beat_error),
+      .beat_data_i      (axi_icache_rd_rsp_i.data),
+      .fwd_valid_o      (fwd_valid),
+      .fwd_error_o      (fwd_error),
+      .fwd_data_o       (fwd_data),
+      .wait_o           (replay_wait),
+      .count_o          (replay_count),
+      .issued_o         (replay_issued)
+  );
+
+  // ==========================================================================
+  // Fill slots
+  // ==========================================================================
+
+  // One beat arrives per cycle, so one pair of encoders serves both slots
+  for (genvar k = 0; k < BEAT_WORDS; k++) begin : g_beat_enc
+    mln_secded_enc u_secded_enc (
+        .data_i(axi_icache_rd_rsp_i.data[k*XLEN+:XLEN]),
+        .code_o(beat_code[k*ECC_CODE_W+:ECC_CODE_W])
+    );
+  end
+
+  always_comb begin
+    beat       = '0;
+    beat.valid = beat_valid;
+    beat.error = beat_error;
+    beat.code  = beat_code;
+  end
+
+  for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot
+    localparam int unsigned SLOT = s;
+
+    mln_icache_beat_t slot_beat;
+
+    always_comb begin
+      slot_beat       = beat;
+      slot_beat.valid = beat_valid && (beat_slot == SLOT_W'(SLOT));
+    end
+
+    mln_icache_fill #(
+        .SLOT(SLOT)
+    ) u_fill (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (ctrl_icache_flush_i),
+        .clear_i      (ctrl_icache_clear_i),
+        .alloc_i      (pipe_alloc),
+        .grant_i      (arb_icache_grant_i[s]),
+        .beat_i       (slot_beat),
+        .write_go_i   (slot_write_go[s]),
+        .rd_req_o     (icache_arb_rd_req_o[s]),
+        .status_o     (slot_status[s]),
+        .row_write_o  (slot_row_write[s]),
+        .error_first_o(slot_error_first[s]),
+        .row_overrun_o(slot_row_overrun[s]),
+        .busy_o       (slot_busy[s])
+    );
+
+    assign slot_state[s]      = slot_status[s].state;
+    assign slot_half[s]       = slot_status[s].half;
+    assign slot_beat_count[s] = slot_status[s].beat_count;
+  end
+
+  assign icache_ctrl_busy_o = |slot_busy;
+
+  // ==========================================================================
+  // Scrub check
+  // ==========================================================================
+
+  // Ways written, or whose valid bit changes, in the sets the scrub check holds
+  always_comb begin
+    scrub_f2_touch = upd_ways(pipe_valid_upd, scrub_f2_set) |
+        upd_ways(scrub_valid_upd, scrub_f2_set);
+    scrub_f3_touch = '0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      if (slot_write_go[s]) begin
+        if (slot_row_write[s].row[ROW_IDX_W-1:1] == scrub_f2_set) begin
+          scrub_f2_touch[slot_row_write[s].way] = 1'b1;
+        end
+        if (slot_row_write[s].row[ROW_IDX_W-1:1] == scrub_f3_set) begin
+          scrub_f3_touch[slot_row_write[s].way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  mln_icache_scrub u_scrub (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .go_i           (scrub_go),
+      .set_i          (array_set),
+      .tag_rdata_i    (tag_rdata),
+      .data_rdata_i   (data_rdata),
+      .f2_set_o       (scrub_f2_set),
+      .f3_set_o       (scrub_f3_set),
+      .f2_touch_i     (scrub_f2_touch),
+      .f3_touch_i     (scrub_f3_touch),
+      .f3_line_valid_i(valid_q[scrub_f3_set]),
+      .slot_i         (slot_status),
+      .valid_upd_o    (scrub_valid_upd),
+      .event_o        (scrub_event)
+  );
+
+  // ==========================================================================
+  // Responses, events and tokens
+  // ==========================================================================
+
+  always_comb begin
+    rsp_next = '0;
+    if (pipe_deliver) begin
+      rsp_next.valid = 1'b1;
+      rsp_next.error = pipe_deliver_error;
+      rsp_next.data  = pipe_deliver_error ? '0 : pipe_deliver_data;
+    end else if (fwd_valid) begin
+      rsp_next.valid = 1'b1;
+      rsp_next.error = fwd_error;
+      rsp_next.data  = fwd_error ? '0 : fwd_data;
+    end
+    if (kill) rsp_next.valid = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rsp_q <= '0;
+    else rsp_q <= rsp_next;
+  end
+
+  assign icache_core_rsp_o = rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_event_q <= '0;
+      fill_event_q  <= '0;
+      scrub_event_q <= '0;
+      token_q       <= '0;
+    end else begin
+      fetch_event_q <= pipe_event;
+      scrub_event_q <= scrub_event;
+      fill_event_q  <= '0;
+      token_q[0]    <= pipe_token;
+      token_q[1]    <= 1'b0;
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        if (slot_error_first[s]) begin
+          fill_event_q.valid <= 1'b1;
+          fill_event_q.kind  <= EVT_FILL_ERROR;
+          fill_event_q.way   <= slot_status[s].way;
+          fill_event_q.set   <= line_set(slot_status[s].line);
+          fill_event_q.addr  <= {slot_status[s].line, {LINE_OFFSET_W{1'b0}}};
+          token_q[1]         <= (slot_status[s].cls != RD_CLASS_PREFETCH);
+        end
+      end
+    end
+  end
+
+  assign icache_core_ready_o      = fetch_open && !ctrl_icache_block_i;
+  assign icache_scrub_ack_o       = scrub_go;
+  assign icache_fcu_fetch_event_o = fetch_event_q;
+  assign icache_fcu_fill_event_o  = fill_event_q;
+  assign icache_fcu_scrub_event_o = scrub_event_q;
+  assign icache_arb_token_take_o  = token_q;
+
+endmodule

@@ -1,0 +1,204 @@
+// ============================================================================
+// mln_icache_fill.sv : one instruction cache fill slot
+// ============================================================================
+
+module mln_icache_fill
+  import mln_pkg::*;
+  import mln_icache_pkg::*;
+#(
+    parameter int unsigned SLOT = 0
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    flush_i,
+    input  logic                    clear_i,
+    input  mln_icache_alloc_t       alloc_i,
+    input  logic                    grant_i,
+    input  mln_icache_beat_t        beat_i,
+    input  logic                    write_go_i,
+    output mln_rd_req_t             rd_req_o,
+    output mln_icache_slot_status_t status_o,
+    output mln_icache_row_write_t   row_write_o,
+    output logic                    error_first_o,
+    output logic                    row_overrun_o,
+    output logic                    busy_o
+);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  mln_icache_slot_state_e                   state_q;
+  mln_icache_slot_state_e                   state_next;
+  logic                   [     LINE_W-1:0] line_q;
+  logic                                     half_q;
+  logic                   [      WAY_W-1:0] way_q;
+  mln_rd_class_e                            cls_q;
+  logic                                     error_q;
+  logic                                     error_next;
+  logic                   [ BEAT_CNT_W-1:0] beat_count_q;
+  logic                   [ BEAT_CNT_W-1:0] beat_count_next;
+  logic                                     row_pending_q;
+  logic                                     row_pending_next;
+  logic                                     row_last_q;
+  logic                                     row_waited_q;
+  logic                   [BEAT_CODE_W-1:0] first_code_q;
+  logic                   [   ROW_BITS-1:0] row_q;
+  logic                                     tag_parity;
+
+  logic                                     alloc_take;
+  logic                                     beat_take;
+  logic                                     beat_last;
+  logic                                     row_done;
+  logic                                     row_written;
+
+  assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state_q == SLOT_IDLE);
+  assign beat_take   = beat_i.valid && (state_q == SLOT_FILL);
+  assign beat_last   = beat_take && (beat_count_q == BEAT_CNT_W'(FILL_BEATS - 1));
+  assign row_done    = beat_take && beat_count_q[0] && !beat_i.error && !error_q;
+  assign row_written = write_go_i && row_pending_q;
+
+  assign error_first_o = beat_take && beat_i.error && !error_q;
+  assign row_overrun_o = row_done && row_pending_q && !write_go_i;
+
+  // ==========================================================================
+  // Slot sequence
+  // ==========================================================================
+
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      SLOT_IDLE: begin
+        if (alloc_take) state_next = SLOT_REQ;
+      end
+      // A grant in the flush cycle still issues the read, so its beats must be taken
+      SLOT_REQ: begin
+        if (grant_i) state_next = SLOT_FILL;
+        else if (flush_i) state_next = SLOT_IDLE;
+      end
+      SLOT_FILL: begin
+        if (beat_last && (beat_i.error || error_q)) state_next = SLOT_LINGER;
+        else if (row_written && row_last_q) state_next = SLOT_LINGER;
+      end
+      SLOT_LINGER: begin
+        state_next = SLOT_IDLE;
+      end
+      default: state_next = SLOT_IDLE;
+    endcase
+    if (clear_i) state_next = SLOT_IDLE;
+  end
+
+  always_comb begin
+    error_next = error_q;
+    if (alloc_take) error_next = 1'b0;
+    else if (error_first_o) error_next = 1'b1;
+  end
+
+  always_comb begin
+    beat_count_next = beat_count_q;
+    if (alloc_take) beat_count_next = '0;
+    else if (beat_take) beat_count_next = beat_count_q + 1'b1;
+  end
+
+  // A row that meets an error beat is dropped, so the line never turns valid.
+  always_comb begin
+    row_pending_next = row_pending_q;
+    if (row_done) row_pending_next = 1'b1;
+    else if (row_written || error_first_o) row_pending_next = 1'b0;
+    if (clear_i || alloc_take) row_pending_next = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= SLOT_IDLE;
+      error_q       <= 1'b0;
+      beat_count_q  <= '0;
+      row_pending_q <= 1'b0;
+    end else begin
+      state_q       <= state_next;
+      error_q       <= error_next;
+      beat_count_q  <= beat_count_next;
+      row_pending_q <= row_pending_next;
+    end
+  end
+
+  // Request fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+      half_q <= 1'b0;
+      way_q  <= '0;
+      cls_q  <= RD_CLASS_DEMAND;
+    end else if (alloc_take) begin
+      line_q <= alloc_i.line;
+      half_q <= alloc_i.half;
+      way_q  <= alloc_i.way;
+      cls_q  <= alloc_i.cls;
+    end
+  end
+
+  // ==========================================================================
+  // Beat and row buffers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && !beat_count_q[0]) first_code_q <= beat_i.code;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_done) row_q <= {beat_i.code, first_code_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) row_last_q <= 1'b0;
+    else if (row_done) row_last_q <= beat_count_q[1];
+  end
+
+  // A row that has already waited a cycle must go before the next row arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) row_waited_q <= 1'b0;
+    else row_waited_q <= row_pending_next && row_pending_q && !row_written;
+  end
+
+  mln_tag_parity u_tag_parity (
+      .tag_i   (line_tag(line_q)),
+      .parity_o(tag_parity)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    rd_req_o       = '0;
+    rd_req_o.valid = (state_q == SLOT_REQ);
+    rd_req_o.cls   = cls_q;
+    rd_req_o.size  = SIZE_8;
+    rd_req_o.addr  = {line_q, half_q, {HALF_OFFSET{1'b0}}};
+  end
+
+  always_comb begin
+    status_o            = '0;
+    status_o.state      = state_q;
+    status_o.line       = line_q;
+    status_o.half       = half_q;
+    status_o.way        = way_q;
+    status_o.cls        = cls_q;
+    status_o.beat_count = beat_count_q;
+  end
+
+  always_comb begin
+    row_write_o           = '0;
+    row_write_o.valid     = row_pending_q;
+    row_write_o.waited    = row_waited_q;
+    row_write_o.row       = {line_set(line_q), half_q ^ row_last_q};
+    row_write_o.way       = way_q;
+    row_write_o.tag_write = !row_last_q;
+    row_write_o.last      = row_last_q;
+    row_write_o.tag_entry = {tag_parity, line_tag(line_q)};
+    row_write_o.data      = row_q;
+  end
+
+  assign busy_o = (state_q == SLOT_FILL);
+
+endmodule

@@ -1,0 +1,362 @@
+// ============================================================================
+// mln_icache_pipe.sv : fetch pipeline stages F2 and F3
+// ============================================================================
+
+module mln_icache_pipe
+  import mln_pkg::*;
+  import mln_icache_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              kill_i,
+    input logic [ADDR_W-1:0] device_base_i,
+    input logic [ADDR_W-1:0] device_mask_i,
+
+    // F1 operation
+    input mln_icache_op_e                   f1_op_i,
+    input logic           [     ADDR_W-1:0] f1_addr_i,
+    input logic           [TRACK_IDX_W-1:0] f1_idx_i,
+
+    // Arrays
+    input  logic [CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata_i,
+    input  logic [CACHE_WAYS-1:0][   ROW_BITS-1:0] data_rdata_i,
+    output logic [     SET_W-1:0]                  f2_set_o,
+    input  logic [CACHE_WAYS-1:0]                  f2_valid_i,
+    output logic [     SET_W-1:0]                  f3_set_o,
+    input  logic [CACHE_WAYS-1:0]                  f3_valid_i,
+    input  logic [    PLRU_W-1:0]                  f3_plru_i,
+
+    // Fill slots and oldest fetch
+    input mln_icache_slot_status_t [FILL_SLOTS-1:0] slot_i,
+    input logic                                     head_refetch_i,
+    input logic                                     head_hint_valid_i,
+    input logic                    [     WAY_W-1:0] head_hint_way_i,
+
+    // F3 decision
+    output logic                               deliver_o,
+    output logic                               deliver_error_o,
+    output logic                  [  XLEN-1:0] deliver_data_o,
+    output logic                               squash_o,
+    output mln_icache_wait_e                   wait_o,
+    output logic                  [SLOT_W-1:0] wait_slot_o,
+    output logic                               wait_owner_o,
+    output logic                               mark_o,
+    output logic                               mark_hint_valid_o,
+    output logic                  [ WAY_W-1:0] mark_hint_way_o,
+    output mln_icache_alloc_t                  alloc_o,
+    output logic                               token_o,
+    output mln_icache_valid_upd_t              valid_upd_o,
+    output mln_icache_plru_upd_t               plru_upd_o,
+    output logic                               probe_o,
+    output logic                  [LINE_W-1:0] probe_line_o,
+    output mln_event_t                         event_o,
+
+    // Stage state for the checker
+    output logic                   f2_lookup_o,
+    output logic                   f2_fetch_o,
+    output logic [ CACHE_WAYS-1:0] f2_match_o,
+    output logic                   f3_fetch_o,
+    output logic [TRACK_IDX_W-1:0] f3_idx_o,
+    output logic [     ADDR_W-1:0] f3_addr_o,
+    output logic                   f3_hit_o,
+    output logic [ ECC_CODE_W-1:0] f3_code_o,
+    output logic [ CACHE_WAYS-1:0] f3_parity_o
+);
+
+  // ==========================================================================
+  // F2 tag compare and way select
+  // ==========================================================================
+
+  mln_icache_op_e                   f2_op_q;
+  logic           [     ADDR_W-1:0] f2_addr_q;
+  logic           [TRACK_IDX_W-1:0] f2_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) f2_op_q <= OP_NONE;
+    else if (kill_i || (squash_o && f1_op_i == OP_FETCH)) f2_op_q <= OP_NONE;
+    else f2_op_q <= f1_op_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_addr_q <= '0;
+      f2_idx_q  <= '0;
+    end else if (f1_op_i != OP_NONE) begin
+      f2_addr_q <= f1_addr_i;
+      f2_idx_q  <= f1_idx_i;
+    end
+  end
+
+  assign f2_set_o = set_of(f2_addr_q);
+
+  logic [CACHE_WAYS-1:0]                 f2_parity;
+  logic [CACHE_WAYS-1:0]                 f2_match;
+  logic [CACHE_WAYS-1:0][ECC_CODE_W-1:0] f2_word;
+  logic [ECC_CODE_W-1:0]                 f2_code;
+  logic [     WAY_W-1:0]                 f2_way;
+
+  for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_compare
+    logic                                 tag_parity;
+    logic [ROW_WORDS-1:0][ECC_CODE_W-1:0] row_words;
+
+    mln_tag_parity u_tag_parity (
+        .tag_i   (tag_rdata_i[w][TAG_W-1:0]),
+        .parity_o(tag_parity)
+    );
+
+    assign f2_parity[w] = f2_valid_i[w] && (tag_parity ^ tag_rdata_i[w][TAG_W]);
+    assign f2_match[w]  = f2_valid_i[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
+    assign row_words    = data_rdata_i[w];
+    assign f2_word[w]   = row_words[f2_addr_q[WORD_OFFSET+:WORD_SEL_W]];
+  end
+
+  always_comb begin
+    f2_code = '0;
+    f2_way  = '0;
+    for (int unsigned w = 0; w < CACHE_WAYS; w++) begin
+      f2_code |= f2_word[w] & {ECC_CODE_W{f2_match[w]}};
+      f2_way |= WAY_W'(w) & {WAY_W{f2_match[w]}};
+    end
+  end
+
+  assign f2_lookup_o = (f2_op_q != OP_NONE);
+  assign f2_fetch_o  = (f2_op_q == OP_FETCH);
+  assign f2_match_o  = f2_match;
+
+  // ==========================================================================
+  // F3 syndrome and decision
+  // ==========================================================================
+
+  mln_icache_op_e                   f3_op_q;
+  logic           [     ADDR_W-1:0] f3_addr_q;
+  logic           [TRACK_IDX_W-1:0] f3_idx_q;
+  logic                             f3_hit_q;
+  logic           [      WAY_W-1:0] f3_way_q;
+  logic           [ CACHE_WAYS-1:0] f3_parity_q;
+  logic           [ ECC_CODE_W-1:0] f3_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) f3_op_q <= OP_NONE;
+    else if (kill_i || (squash_o && f2_op_q == OP_FETCH)) f3_op_q <= OP_NONE;
+    else f3_op_q <= f2_op_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f3_addr_q   <= '0;
+      f3_idx_q    <= '0;
+      f3_hit_q    <= 1'b0;
+      f3_way_q    <= '0;
+      f3_parity_q <= '0;
+    end else if (f2_op_q != OP_NONE) begin
+      f3_addr_q   <= f2_addr_q;
+      f3_idx_q    <= f2_idx_q;
+      f3_hit_q    <= |f2_match;
+      f3_way_q    <= f2_way;
+      f3_parity_q <= f2_parity;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f2_op_q == OP_FETCH) f3_code_q <= f2_code;
+  end
+
+  logic [       XLEN-1:0] f3_data_unused;
+  logic [ECC_CHECK_W-1:0] f3_syndrome;
+  logic                   f3_single;
+  logic                   f3_double;
+
+  mln_secded_dec u_secded_dec (
+      .code_i        (f3_code_q),
+      .data_o        (f3_data_unused),
+      .syndrome_o    (f3_syndrome),
+      .single_error_o(f3_single),
+      .double_error_o(f3_double)
+  );
+
+  // Lookup result
+  logic [     SET_W-1:0] f3_set;
+  logic [    LINE_W-1:0] f3_line;
+  logic                  fetch_active;
+  logic                  probe_active;
+  logic [CACHE_WAYS-1:0] held;
+  logic                  parity_error;
+  logic                  data_error;
+  logic                  device;
+  logic [FILL_SLOTS-1:0] slot_idle;
+  logic [FILL_SLOTS-1:0] slot_match;
+  logic [    SLOT_W-1:0] free_slot;
+  logic [    SLOT_W-1:0] match_slot;
+  logic                  any_idle;
+  logic                  both_idle;
+  logic                  refetch_direct;
+
+  assign f3_set       = set_of(f3_addr_q);
+  assign f3_line      = f3_addr_q[ADDR_W-1:LINE_OFFSET_W];
+  assign f3_set_o     = f3_set;
+  assign fetch_active = (f3_op_q == OP_FETCH) && !kill_i;
+  assign probe_active = (f3_op_q == OP_PROBE) && !kill_i;
+
+  always_comb begin
+    held       = '0;
+    slot_idle  = '0;
+    slot_match = '0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      slot_idle[s]  = (slot_i[s].state == SLOT_IDLE);
+      slot_match[s] = !slot_idle[s] && (slot_i[s].line == f3_line);
+      if (!slot_idle[s] && line_set(slot_i[s].line) == f3_set) held[slot_i[s].way] = 1'b1;
+    end
+  end
+
+  assign parity_error   = |f3_parity_q;
+  assign data_error     = f3_hit_q && (f3_single || f3_double);
+  assign device         = line_in_device(f3_line, device_base_i, device_mask_i);
+  assign any_idle       = |slot_idle;
+  assign both_idle      = &slot_idle;
+  assign free_slot      = slot_idle[0] ? 1'b0 : 1'b1;
+  assign match_slot     = slot_match[0] ? 1'b0 : 1'b1;
+
+  // Refetch into the hit way needs a free slot and the way still unclaimed
+  assign refetch_direct = any_idle && !device && !held[f3_way_q];
+
+  // Victim is the hinted way, an invalid way or the pseudo-LRU way, never a held one
+  logic [CACHE_WAYS-1:0] invalid_ways;
+  logic [     WAY_W-1:0] victim;
+  logic [     WAY_W-1:0] lru_way;
+  logic                  hint_usable;
+
+  assign invalid_ways = ~f3_valid_i & ~held;
+  assign lru_way      = plru_victim(f3_plru_i);
+  assign hint_usable  = (f3_op_q == OP_FETCH) && head_hint_valid_i && invalid_ways[head_hint_way_i];
+
+  always_comb begin
+    logic found;
+    victim = held[lru_way] ? (lru_way ^ WAY_W'(1'b1)) : lru_way;
+    found  = 1'b0;
+    for (int unsigned w = 0; w < CACHE_WAYS; w++) begin
+      if (invalid_ways[w] && !found) begin
+        victim = WAY_W'(w);
+        found  = 1'b1;
+      end
+    end
+    if (hint_usable) victim = head_hint_way_i;
+  end
+
+  // ==========================================================================
+  // F3 decision
+  // ==========================================================================
+
+  always_comb begin
+    deliver_o         = 1'b0;
+    deliver_error_o   = 1'b0;
+    deliver_data_o    = f3_code_q[XLEN-1:0];
+    squash_o          = 1'b0;
+    wait_o            = WAIT_NONE;
+    wait_slot_o       = '0;
+    wait_owner_o      = 1'b0;
+    mark_o            = 1'b0;
+    mark_hint_valid_o = 1'b0;
+    mark_hint_way_o   = '0;
+    alloc_o           = '0;
+    token_o           = 1'b0;
+    valid_upd_o       = '0;
+    valid_upd_o.set   = f3_set;
+    plru_upd_o        = '0;
+    plru_upd_o.set    = f3_set;
+    probe_o           = 1'b0;
+    probe_line_o      = f3_line + 1'b1;
+    event_o           = '0;
+    event_o.set       = f3_set;
+    event_o.addr      = f3_addr_q;
+    alloc_o.line      = f3_line;
+    alloc_o.half      = f3_addr_q[HALF_OFFSET];
+
+    if (fetch_active) begin
+      if (parity_error) begin
+        // A tag parity error drops the set and replays, so the next miss is a refetch
+        squash_o          = 1'b1;
+        mark_o            = 1'b1;
+        valid_upd_o.valid = 1'b1;
+        valid_upd_o.ways  = '1;
+        event_o.valid     = 1'b1;
+        event_o.kind      = EVT_TAG_PARITY;
+        event_o.syndrome  = 8'(f3_parity_q);
+      end else if (data_error) begin
+        squash_o          = 1'b1;
+        valid_upd_o.valid = 1'b1;
+        valid_upd_o.ways  = CACHE_WAYS'(1'b1) << f3_way_q;
+        event_o.valid     = 1'b1;
+        event_o.kind      = f3_single ? EVT_DATA_SINGLE : EVT_DATA_DOUBLE;
+        event_o.syndrome  = f3_syndrome;
+        event_o.way       = f3_way_q;
+        if (refetch_direct) begin
+          alloc_o.valid = 1'b1;
+          alloc_o.slot  = free_slot;
+          alloc_o.cls   = RD_CLASS_REFETCH;
+          alloc_o.way   = f3_way_q;
+          token_o       = 1'b1;
+          wait_o        = WAIT_SLOT;
+          wait_slot_o   = free_slot;
+          wait_owner_o  = 1'b1;
+        end else begin
+          mark_o            = 1'b1;
+          mark_hint_valid_o = 1'b1;
+          mark_hint_way_o   = f3_way_q;
+          wait_o            = (any_idle || device) ? WAIT_NONE : WAIT_FREE;
+        end
+      end else if (f3_hit_q) begin
+        deliver_o        = 1'b1;
+        plru_upd_o.valid = 1'b1;
+        plru_upd_o.bits  = plru_touch(f3_plru_i, f3_way_q);
+      end else if (device) begin
+        deliver_o       = 1'b1;
+        deliver_error_o = 1'b1;
+        event_o.valid   = 1'b1;
+        event_o.kind    = EVT_DEVICE_FETCH;
+      end else if (|slot_match) begin
+        squash_o    = 1'b1;
+        wait_o      = WAIT_SLOT;
+        wait_slot_o = match_slot;
+      end else if (any_idle) begin
+        squash_o          = 1'b1;
+        wait_o            = WAIT_SLOT;
+        wait_slot_o       = free_slot;
+        wait_owner_o      = 1'b1;
+        alloc_o.valid     = 1'b1;
+        alloc_o.slot      = free_slot;
+        alloc_o.cls       = head_refetch_i ? RD_CLASS_REFETCH : RD_CLASS_DEMAND;
+        alloc_o.way       = victim;
+        token_o           = head_refetch_i;
+        valid_upd_o.valid = 1'b1;
+        valid_upd_o.ways  = CACHE_WAYS'(1'b1) << victim;
+        plru_upd_o.valid  = 1'b1;
+        plru_upd_o.bits   = plru_touch(f3_plru_i, victim);
+        probe_o           = !head_refetch_i && both_idle;
+      end else begin
+        squash_o = 1'b1;
+        wait_o   = WAIT_FREE;
+      end
+    end
+
+    // A probed line is filled only when absent, clean and outside the device region
+    if (probe_active && !parity_error && !f3_hit_q && !device && !(|slot_match) && any_idle) begin
+      alloc_o.valid     = 1'b1;
+      alloc_o.slot      = free_slot;
+      alloc_o.cls       = RD_CLASS_PREFETCH;
+      alloc_o.way       = victim;
+      alloc_o.half      = 1'b0;
+      valid_upd_o.valid = 1'b1;
+      valid_upd_o.ways  = CACHE_WAYS'(1'b1) << victim;
+      plru_upd_o.valid  = 1'b1;
+      plru_upd_o.bits   = plru_touch(f3_plru_i, victim);
+    end
+  end
+
+  assign f3_fetch_o  = (f3_op_q == OP_FETCH);
+  assign f3_idx_o    = f3_idx_q;
+  assign f3_addr_o   = f3_addr_q;
+  assign f3_hit_o    = f3_hit_q;
+  assign f3_code_o   = f3_code_q;
+  assign f3_parity_o = f3_parity_q;
+
+endmodule
