@@ -1,0 +1,2294 @@
+// ============================================================================
+// mln_icache_tb.sv : instruction cache testbench and reference model
+// ============================================================================
+
+module mln_icache_tb;
+  import mln_pkg::*;
+  import mln_icache_tb_pkg::*;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                            ctrl_icache_run = 1'b0;
+  logic                            ctrl_icache_block = 1'b0;
+  logic                            ctrl_icache_flush = 1'b0;
+  logic                            ctrl_icache_clear = 1'b0;
+  logic                            icache_ctrl_busy;
+  mln_cfg_t                        cfg;
+  mln_fetch_req_t                  core_icache_req = '0;
+  logic                            icache_core_ready;
+  mln_fetch_rsp_t                  icache_core_rsp;
+  mln_rd_req_t    [FILL_SLOTS-1:0] icache_arb_rd_req;
+  logic           [FILL_SLOTS-1:0] arb_icache_grant;
+  mln_rd_rsp_t                     axi_icache_rd_rsp = '0;
+  logic           [           1:0] icache_arb_token_take;
+  mln_scrub_req_t                  scrub_icache_req = '0;
+  logic                            icache_scrub_ack;
+  mln_event_t                      icache_fcu_fetch_event;
+  mln_event_t                      icache_fcu_fill_event;
+  mln_event_t                      icache_fcu_scrub_event;
+
+  mln_icache #(
+      .PAIR_ID(0)
+  ) dut (
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .ctrl_icache_run_i       (ctrl_icache_run),
+      .ctrl_icache_block_i     (ctrl_icache_block),
+      .ctrl_icache_flush_i     (ctrl_icache_flush),
+      .ctrl_icache_clear_i     (ctrl_icache_clear),
+      .icache_ctrl_busy_o      (icache_ctrl_busy),
+      .cfg_i                   (cfg),
+      .core_icache_req_i       (core_icache_req),
+      .icache_core_ready_o     (icache_core_ready),
+      .icache_core_rsp_o       (icache_core_rsp),
+      .icache_arb_rd_req_o     (icache_arb_rd_req),
+      .arb_icache_grant_i      (arb_icache_grant),
+      .axi_icache_rd_rsp_i     (axi_icache_rd_rsp),
+      .icache_arb_token_take_o (icache_arb_token_take),
+      .scrub_icache_req_i      (scrub_icache_req),
+      .icache_scrub_ack_o      (icache_scrub_ack),
+      .icache_fcu_fetch_event_o(icache_fcu_fetch_event),
+      .icache_fcu_fill_event_o (icache_fcu_fill_event),
+      .icache_fcu_scrub_event_o(icache_fcu_scrub_event)
+  );
+
+  bind mln_icache mln_icache_port_checker u_port_checker (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .ctrl_icache_run_i       (ctrl_icache_run_i),
+      .ctrl_icache_block_i     (ctrl_icache_block_i),
+      .ctrl_icache_flush_i     (ctrl_icache_flush_i),
+      .ctrl_icache_clear_i     (ctrl_icache_clear_i),
+      .icache_ctrl_busy_o      (icache_ctrl_busy_o),
+      .cfg_i                   (cfg_i),
+      .core_icache_req_i       (core_icache_req_i),
+      .icache_core_ready_o     (icache_core_ready_o),
+      .icache_core_rsp_o       (icache_core_rsp_o),
+      .icache_arb_rd_req_o     (icache_arb_rd_req_o),
+      .arb_icache_grant_i      (arb_icache_grant_i),
+      .axi_icache_rd_rsp_i     (axi_icache_rd_rsp_i),
+      .icache_arb_token_take_o (icache_arb_token_take_o),
+      .scrub_icache_req_i      (scrub_icache_req_i),
+      .icache_scrub_ack_o      (icache_scrub_ack_o),
+      .icache_fcu_fetch_event_o(icache_fcu_fetch_event_o),
+      .icache_fcu_fill_event_o (icache_fcu_fill_event_o),
+      .icache_fcu_scrub_event_o(icache_fcu_scrub_event_o)
+  );
+
+  // ==========================================================================
+  // Testbench state
+  // ==========================================================================
+
+  logic             [          63:0] mem_key;
+  cycle_t                            cycle;
+  int                                errors;
+  string                             test_name;
+  longint unsigned                   next_fetch_id;
+
+  // Fetch driver
+  addr_t                             fetch_todo         [         $];
+  int                                fetch_rate;
+  bit                                fetch_accepted;
+
+  // Scrub driver
+  mln_scrub_req_t                    scrub_todo         [         $];
+
+  // Fill responder knobs
+  bit                                grant_hold;
+  int                                grant_delay_max;
+  int                                latency_min;
+  int                                latency_max;
+  int                                latency_l2_percent;
+  int                                gap_max;
+  int                                fill_error_percent;
+  bit                                foreign_beats;
+  mln_fill_plan_t                    fill_plans         [    line_t];
+
+  // Fill responder state
+  logic             [FILL_SLOTS-1:0] grant_allow;
+  bit                                grant_prefer;
+  mln_burst_t                        burst              [FILL_SLOTS];
+  bit                                req_pending        [FILL_SLOTS];
+  mln_rd_req_t                       req_seen           [FILL_SLOTS];
+  int                                req_wait           [FILL_SLOTS];
+  int                                req_delay          [FILL_SLOTS];
+  cycle_t                            last_fill_activity;
+
+  // Reference model
+  mln_fetch_rec_t                    outstanding        [         $];
+  mln_fetch_rec_t                    flushed            [         $];
+  cycle_t                            flush_cycle;
+  cycle_t                            last_event_cycle;
+  mln_line_rec_t                     lines              [    line_t];
+  line_t                             set_lines          [CACHE_SETS]       [$];
+  mln_corruption_t                   corrupt            [longint unsigned];
+  longint unsigned                   consumed_word      [         $];
+  cycle_t                            consumed_cycle     [         $];
+  logic             [CACHE_WAYS-1:0] tag_corrupt        [CACHE_SETS];
+  cycle_t                            tag_wipe_cycle     [CACHE_SETS];
+  int                                refetch_way        [    line_t];
+  line_t                             recent_miss        [         $];
+  mln_failed_fill_t                  failed_fills       [         $];
+  mln_fill_check_t                   fill_checks        [         $];
+  bit                                run_q;
+  bit                                flush_q;
+  bit                                clear_q;
+
+  // Tokens and statistics
+  longint unsigned                   tokens_seen;
+  longint unsigned                   tokens_expected;
+  longint unsigned                   token_slack;
+  longint unsigned                   stat_accepted;
+  longint unsigned                   stat_answered;
+  longint unsigned                   stat_hits;
+  longint unsigned                   stat_strict;
+  longint unsigned                   stat_expect_event;
+  longint unsigned                   stat_fills         [         4];
+  longint unsigned                   stat_fill_errors;
+  longint unsigned                   stat_events        [        16];
+  longint unsigned                   stat_error_rsp;
+  longint unsigned                   stat_flips;
+  int                                last_latency;
+  cycle_t                            stall_start;
+  int                                stall_cycles;
+  bit                                stall_idle;
+  int                                strict_latency_min;
+  int                                strict_latency_max;
+
+  // ==========================================================================
+  // Failure reporting
+  // ==========================================================================
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("[%s cycle %0d] %s", test_name, cycle, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "FAIL %s: stopped after %0d errors", test_name, errors);
+    end
+  endfunction
+
+  function automatic logic [XLEN-1:0] mem(input addr_t addr);
+    return mem_word(mem_key, addr);
+  endfunction
+
+  function automatic bit in_device(input addr_t addr);
+    return in_device_region({addr[ADDR_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)}, cfg.device_base,
+                            cfg.device_mask);
+  endfunction
+
+  // ==========================================================================
+  // Array backdoor
+  // ==========================================================================
+
+  function automatic logic [ROW_BITS-1:0] data_row_read(input int way, input int row);
+    case (way)
+      0:       return dut.g_way[0].u_data_ram.backdoor_read(row);
+      1:       return dut.g_way[1].u_data_ram.backdoor_read(row);
+      2:       return dut.g_way[2].u_data_ram.backdoor_read(row);
+      default: return dut.g_way[3].u_data_ram.backdoor_read(row);
+    endcase
+  endfunction
+
+  task automatic data_bit_flip(input int way, input int row, input int position);
+    case (way)
+      0:       dut.g_way[0].u_data_ram.backdoor_flip(row, position);
+      1:       dut.g_way[1].u_data_ram.backdoor_flip(row, position);
+      2:       dut.g_way[2].u_data_ram.backdoor_flip(row, position);
+      default: dut.g_way[3].u_data_ram.backdoor_flip(row, position);
+    endcase
+  endtask
+
+  function automatic logic [TAG_ENTRY_W-1:0] tag_read(input int way, input int set);
+    case (way)
+      0:       return dut.g_way[0].u_tag_ram.backdoor_read(set);
+      1:       return dut.g_way[1].u_tag_ram.backdoor_read(set);
+      2:       return dut.g_way[2].u_tag_ram.backdoor_read(set);
+      default: return dut.g_way[3].u_tag_ram.backdoor_read(set);
+    endcase
+  endfunction
+
+  task automatic tag_bit_flip(input int way, input int set, input int position);
+    case (way)
+      0:       dut.g_way[0].u_tag_ram.backdoor_flip(set, position);
+      1:       dut.g_way[1].u_tag_ram.backdoor_flip(set, position);
+      2:       dut.g_way[2].u_tag_ram.backdoor_flip(set, position);
+      default: dut.g_way[3].u_tag_ram.backdoor_flip(set, position);
+    endcase
+  endtask
+
+  // Ways whose tag entry holds the line with good parity
+  function automatic logic [CACHE_WAYS-1:0] ways_holding(input line_t line);
+    logic [ CACHE_WAYS-1:0] ways;
+    logic [      TAG_W-1:0] tag;
+    logic [TAG_ENTRY_W-1:0] entry;
+    tag  = tag_of(line_addr(line));
+    ways = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      entry = tag_read(w, set_of_line(line));
+      if (entry === {^tag, tag}) begin
+        ways[w] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  // ==========================================================================
+  // Model queries
+  // ==========================================================================
+
+  // A line that was filled and cannot have been replaced: its set has seen at
+  // most four lines since it was last emptied, so no fill ever had to evict.
+  function automatic bit must_resident(input line_t line, input cycle_t at);
+    int set = set_of_line(line);
+    if (!lines.exists(line)) begin
+      return 1'b0;
+    end
+    return lines[line].state == LINE_VALID && at >= lines[line].done_cycle + 2
+        && set_lines[set].size() <= CACHE_WAYS;
+  endfunction
+
+  function automatic bit line_corrupt(input line_t line);
+    for (int k = 0; k < WORDS_PER_LINE; k++) begin
+      if (corrupt.exists(line * line_t'(WORDS_PER_LINE) + line_t'(k))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit set_filling(input int set);
+    line_t members[$] = set_lines[set];
+    foreach (members[i]) begin
+      if (lines.exists(members[i]) && lines[members[i]].state == LINE_FILLING) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit fills_idle();
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      if (burst[s].active || req_pending[s] || icache_arb_rd_req[s].valid) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit model_idle();
+    return fetch_todo.size() == 0 && outstanding.size() == 0 && !core_icache_req.valid
+        && fills_idle() && scrub_todo.size() == 0 && !scrub_icache_req.valid;
+  endfunction
+
+  function automatic int find_outstanding_half(input addr_t addr);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].addr[ADDR_W-1:5] == addr[ADDR_W-1:5]) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit addr_outstanding(input addr_t addr);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].addr == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit line_outstanding(input line_t line);
+    foreach (outstanding[i]) begin
+      if (line_of(outstanding[i].addr) == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void add_set_line(input line_t line);
+    int    set = set_of_line(line);
+    line_t members                 [$] = set_lines[set];
+    foreach (members[i]) begin
+      if (members[i] == line) begin
+        return;
+      end
+    end
+    set_lines[set].push_back(line);
+  endfunction
+
+  function automatic void clear_line_corruption(input line_t line);
+    for (int k = 0; k < WORDS_PER_LINE; k++) begin
+      corrupt.delete(line * line_t'(WORDS_PER_LINE) + line_t'(k));
+    end
+  endfunction
+
+  function automatic void invalidate_line(input line_t line, input cycle_t at);
+    if (lines.exists(line) && lines[line].state != LINE_FILLING) begin
+      lines[line].state         = LINE_INVALID;
+      lines[line].invalid_cycle = at;
+    end
+    clear_line_corruption(line);
+  endfunction
+
+  // Tag parity invalidation: every way of the set, except lines still filling
+  function automatic void wipe_set(input int set, input cycle_t at);
+    line_t keep[$];
+    line_t members[$] = set_lines[set];
+    foreach (members[i]) begin
+      line_t line = members[i];
+      if (!lines.exists(line)) begin
+        continue;
+      end
+      if (lines[line].state == LINE_FILLING) begin
+        keep.push_back(line);
+      end else if (lines[line].state == LINE_VALID && lines[line].done_cycle + 3 >= at) begin
+        // A fill that ended as the invalidation was decided may survive it
+        lines[line].state = LINE_MAYBE;
+        keep.push_back(line);
+      end else begin
+        invalidate_line(line, at);
+      end
+    end
+    set_lines[set]      = keep;
+    tag_corrupt[set]    = '0;
+    tag_wipe_cycle[set] = at;
+  endfunction
+
+  function automatic void mark_event_seen_line(input line_t line);
+    foreach (outstanding[i]) begin
+      if (line_of(outstanding[i].addr) == line) begin
+        outstanding[i].event_seen = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void mark_event_seen_set(input int set);
+    foreach (outstanding[i]) begin
+      if (set_of(outstanding[i].addr) == SET_W'(set)) begin
+        outstanding[i].event_seen = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void reset_model();
+    outstanding.delete();
+    flushed.delete();
+    lines.delete();
+    for (int s = 0; s < CACHE_SETS; s++) begin
+      set_lines[s].delete();
+      tag_corrupt[s] = '0;
+    end
+    corrupt.delete();
+    token_slack += cycle_t'(refetch_way.num());
+    refetch_way.delete();
+    recent_miss.delete();
+    failed_fills.delete();
+    fill_checks.delete();
+  endfunction
+
+  // ==========================================================================
+  // Observation of one cycle
+  // ==========================================================================
+
+  function automatic void check_response(input mln_fetch_rec_t fetch, input cycle_t at);
+    int               latency = int'(at - fetch.accept_cycle);
+    line_t            line = line_of(fetch.addr);
+    logic  [XLEN-1:0] expected = mem(fetch.addr);
+    bit               was_valid;
+    string            where;
+    where = $sformatf("fetch %0d at %h from cycle %0d", fetch.id, fetch.addr, fetch.accept_cycle);
+
+    stat_answered++;
+    last_latency = latency;
+    if (latency < int'(HIT_LATENCY)) begin
+      fail($sformatf("%s answered after %0d cycles, less than the hit latency", where, latency));
+    end
+    if (fetch.strict && latency != int'(HIT_LATENCY)) begin
+      fail($sformatf("%s hit with no older fetch waiting but took %0d cycles", where, latency));
+    end
+    if (fetch.strict) begin
+      stat_strict++;
+      strict_latency_min = latency < strict_latency_min ? latency : strict_latency_min;
+      strict_latency_max = latency > strict_latency_max ? latency : strict_latency_max;
+    end
+    if (fetch.device && fetch.device_events != 1) begin
+      fail($sformatf("%s raised %0d EVT_DEVICE_FETCH events", where, fetch.device_events));
+    end
+
+    if (icache_core_rsp.error) begin
+      stat_error_rsp++;
+      if (!fetch.device && !fetch.error_required) begin
+        fail($sformatf("%s got the error flag with no failed fill or device region", where));
+      end
+      return;
+    end
+
+    if (fetch.device) begin
+      fail($sformatf("%s is in the device region but got no error flag", where));
+    end
+    if (fetch.error_required) begin
+      fail($sformatf("%s waited for a fill that failed before its word, no error flag", where));
+    end
+    if (icache_core_rsp.data !== expected) begin
+      fail($sformatf("%s answered %h, memory holds %h", where, icache_core_rsp.data, expected));
+    end
+    if (fetch.expect_event && !fetch.event_seen) begin
+      fail($sformatf("%s read a corrupted word or tag and raised no error event", where));
+    end
+
+    // A three-cycle answer can only come from a hit
+    if (latency == int'(HIT_LATENCY)) begin
+      stat_hits++;
+      was_valid = 1'b0;
+      if (lines.exists(line)) begin
+        mln_line_rec_t record = lines[line];
+        was_valid = record.state inside {LINE_VALID, LINE_MAYBE}
+                 && record.done_cycle <= fetch.accept_cycle + 1;
+        was_valid |= record.state == LINE_INVALID && record.invalid_cycle > fetch.accept_cycle;
+      end
+      if (!was_valid) begin
+        fail($sformatf("%s hit although its line is not valid in the model", where));
+      end
+    end
+  endfunction
+
+  function automatic void observe_responses(input cycle_t at);
+    mln_fetch_rec_t fetch;
+    if (!icache_core_rsp.valid) begin
+      return;
+    end
+    if (outstanding.size() != 0) begin
+      fetch = outstanding.pop_front();
+      check_response(fetch, at);
+    end else if (flushed.size() != 0 && at <= flush_cycle + 1) begin
+      fetch = flushed.pop_front();
+      check_response(fetch, at);
+    end else begin
+      fail("response with no fetch outstanding");
+    end
+  endfunction
+
+  function automatic void data_event(input mln_event_t event_in, input cycle_t at,
+                                     input bit from_scrub);
+    longint unsigned word = word_of(event_in.addr);
+    line_t           line = line_of(event_in.addr);
+    mln_corruption_t mark;
+    mln_event_e      kind;
+
+    if (!from_scrub && event_in.set != set_of(event_in.addr)) begin
+      fail($sformatf(
+           "data error event set %0d does not match address %h", event_in.set, event_in.addr));
+    end
+    if (!from_scrub && !addr_outstanding(event_in.addr)) begin
+      fail($sformatf("data error event address %h is not an outstanding fetch", event_in.addr));
+    end
+    if (!corrupt.exists(word)) begin
+      // Second report of a word the other reader found a few cycles earlier
+      foreach (consumed_word[i]) begin
+        if (consumed_word[i] == word && at <= consumed_cycle[i] + 8) begin
+          if (!from_scrub) begin
+            refetch_way[line] = int'(event_in.way);
+          end
+          return;
+        end
+      end
+      fail($sformatf(
+           "%s for address %h, which holds no injected error", event_in.kind.name(), event_in.addr
+           ));
+      return;
+    end
+
+    mark = corrupt[word];
+    kind = mark.flips == 1 ? EVT_DATA_SINGLE : EVT_DATA_DOUBLE;
+    if (from_scrub) begin
+      kind = EVT_SCRUB_DATA;
+    end
+    if (event_in.kind != kind) begin
+      fail($sformatf(
+           "address %h with %0d flipped bits raised %s, expected %s",
+           event_in.addr,
+           mark.flips,
+           event_in.kind.name(),
+           kind.name()
+           ));
+    end
+    if (event_in.syndrome != 8'(mark.syndrome)) begin
+      fail($sformatf(
+           "%s at %h carries syndrome %h, expected %h",
+           event_in.kind.name(),
+           event_in.addr,
+           event_in.syndrome,
+           mark.syndrome
+           ));
+    end
+    if (!mark.ways[event_in.way]) begin
+      fail($sformatf(
+           "%s at %h names way %0d, the line sits in ways %b",
+           event_in.kind.name(),
+           event_in.addr,
+           event_in.way,
+           mark.ways
+           ));
+    end
+
+    consumed_word.push_back(word);
+    consumed_cycle.push_back(at);
+    invalidate_line(line, at);
+    mark_event_seen_line(line);
+    if (!from_scrub) begin
+      refetch_way[line] = int'(event_in.way);
+    end
+  endfunction
+
+  function automatic void tag_event(input mln_event_t event_in, input cycle_t at,
+                                    input bit from_scrub);
+    int                    set = int'(event_in.set);
+    logic [CACHE_WAYS-1:0] flags = tag_corrupt[set];
+
+    if (!from_scrub && event_in.set != set_of(event_in.addr)) begin
+      fail($sformatf(
+           "tag parity event set %0d does not match address %h", event_in.set, event_in.addr));
+    end
+    if (!from_scrub && !addr_outstanding(event_in.addr)) begin
+      fail($sformatf("tag parity event address %h is not an outstanding fetch", event_in.addr));
+    end
+    if (flags == '0) begin
+      if (at > tag_wipe_cycle[set] + 8 || tag_wipe_cycle[set] == 0) begin
+        fail($sformatf(
+             "%s for set %0d, which holds no injected tag error", event_in.kind.name(), set));
+      end
+      return;
+    end
+    if (event_in.syndrome != {4'b0, flags}) begin
+      fail($sformatf(
+           "%s for set %0d flags ways %b, expected %b",
+           event_in.kind.name(),
+           set,
+           event_in.syndrome[3:0],
+           flags
+           ));
+    end
+    if (event_in.way != '0) begin
+      fail($sformatf(
+           "%s carries way %0d; the field does not apply and must be zero",
+           event_in.kind.name(),
+           event_in.way
+           ));
+    end
+
+    wipe_set(set, at);
+    mark_event_seen_set(set);
+    if (!from_scrub && addr_outstanding(event_in.addr)) begin
+      line_t line = line_of(event_in.addr);
+      // A line already in a fill slot is waited for, not refetched
+      refetch_way[line] = REFETCH_ANY_WAY;
+      if (lines.exists(line)) begin
+        if (lines[line].state inside {LINE_MAYBE, LINE_FILLING}) begin
+          refetch_way[line] = REFETCH_OPTIONAL;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void observe_fetch_event(input cycle_t at);
+    mln_event_t event_in = icache_fcu_fetch_event;
+    bit         matched = 1'b0;
+    bit         fields_ok;
+    if (!event_in.valid) begin
+      return;
+    end
+    stat_events[event_in.kind]++;
+    last_event_cycle = at;
+    case (event_in.kind)
+      EVT_DATA_SINGLE, EVT_DATA_DOUBLE: data_event(event_in, at, 1'b0);
+      EVT_TAG_PARITY: tag_event(event_in, at, 1'b0);
+      EVT_DEVICE_FETCH: begin
+        foreach (outstanding[i]) begin
+          if (!matched && outstanding[i].device && outstanding[i].addr == event_in.addr
+              && outstanding[i].device_events == 0) begin
+            outstanding[i].device_events++;
+            matched = 1'b1;
+          end
+        end
+        if (!matched) begin
+          fail($sformatf(
+               "EVT_DEVICE_FETCH for %h matches no outstanding device-region fetch", event_in.addr
+               ));
+        end
+        fields_ok = event_in.set == set_of(event_in.addr) && event_in.syndrome == '0 &&
+            event_in.way == '0;
+        if (!fields_ok) begin
+          fail($sformatf(
+               "EVT_DEVICE_FETCH fields: set %0d syndrome %h way %0d for address %h",
+               event_in.set,
+               event_in.syndrome,
+               event_in.way,
+               event_in.addr
+               ));
+        end
+      end
+      default: fail($sformatf("fetch event port raised %s", event_in.kind.name()));
+    endcase
+  endfunction
+
+  function automatic void observe_fill_event(input cycle_t at);
+    bit               fields_ok;
+    mln_event_t       event_in = icache_fcu_fill_event;
+    bit               matched = 1'b0;
+    mln_failed_fill_t keep                             [$];
+
+    if (event_in.valid) begin
+      stat_events[event_in.kind]++;
+      last_event_cycle = at;
+      if (event_in.kind != EVT_FILL_ERROR) begin
+        fail($sformatf("fill event port raised %s", event_in.kind.name()));
+      end
+      foreach (failed_fills[i]) begin
+        bit same_line = failed_fills[i].line == line_of(event_in.addr);
+        if (!matched && !failed_fills[i].event_seen && same_line) begin
+          failed_fills[i].event_seen = 1'b1;
+          matched = 1'b1;
+        end
+      end
+      if (!matched) begin
+        fail($sformatf("EVT_FILL_ERROR for %h matches no failed fill", event_in.addr));
+      end
+      fields_ok = event_in.addr[LINE_OFFSET_W-1:0] == '0 && event_in.set == set_of(event_in.addr) &&
+          event_in.syndrome == '0;
+      if (!fields_ok) begin
+        fail($sformatf(
+             "EVT_FILL_ERROR fields: address %h set %0d syndrome %h",
+             event_in.addr,
+             event_in.set,
+             event_in.syndrome
+             ));
+      end
+    end
+
+    foreach (failed_fills[i]) begin
+      if (failed_fills[i].event_seen) begin
+        continue;
+      end
+      if (at > failed_fills[i].end_cycle + FILL_EVENT_WINDOW) begin
+        addr_t failed_line = line_addr(failed_fills[i].line);
+        fail($sformatf("fill of line %h failed and raised no EVT_FILL_ERROR", failed_line));
+      end else begin
+        keep.push_back(failed_fills[i]);
+      end
+    end
+    failed_fills = keep;
+  endfunction
+
+  function automatic void observe_scrub_event(input cycle_t at);
+    mln_event_t event_in = icache_fcu_scrub_event;
+    bit         found = 1'b0;
+    if (!event_in.valid) begin
+      return;
+    end
+    stat_events[event_in.kind]++;
+    last_event_cycle = at;
+    case (event_in.kind)
+      EVT_SCRUB_TAG: tag_event(event_in, at, 1'b1);
+      EVT_SCRUB_DATA: begin
+        // The scrub event carries set and way; find the injected word there
+        longint unsigned found_word = 0;
+        foreach (corrupt[word]) begin
+          bit same_set = set_of(addr_t'(word << 3)) == event_in.set;
+          if (!found && same_set && corrupt[word].ways[event_in.way]) begin
+            found_word = word;
+            found      = 1'b1;
+          end
+        end
+        // The fetch pipeline may have reported the same word a few cycles earlier
+        foreach (consumed_word[i]) begin
+          bit same_set = set_of(addr_t'(consumed_word[i] << 3)) == event_in.set;
+          if (!found && same_set && at <= consumed_cycle[i] + 8) begin
+            found = 1'b1;
+          end
+        end
+        if (found_word != 0) begin
+          mln_event_t located = event_in;
+          located.addr = addr_t'(found_word << 3);
+          data_event(located, at, 1'b1);
+        end else if (!found) begin
+          fail($sformatf(
+               "EVT_SCRUB_DATA for set %0d way %0d, which holds no injected error",
+               event_in.set,
+               event_in.way
+               ));
+        end
+      end
+      default:       fail($sformatf("scrub event port raised %s", event_in.kind.name()));
+    endcase
+  endfunction
+
+  function automatic void new_request(input int slot, input mln_rd_req_t request, input cycle_t at);
+    line_t line = line_of(request.addr);
+    int other = 1 - slot;
+    int index;
+    bit follows;
+    bit other_pending;
+    bit other_active;
+    string where = $sformatf("slot %0d %s fill of %h", slot, class_name(request.cls), request.addr);
+
+    stat_fills[request.cls]++;
+    burst[slot].has_critical = 1'b0;
+    burst[slot].refetch_way  = -1;
+
+    if (request.addr[4:0] != '0) begin
+      fail($sformatf("%s is not 32-byte aligned", where));
+    end
+    if (in_device(request.addr)) begin
+      fail($sformatf("%s reads the device region", where));
+    end
+    if (burst[slot].active) begin
+      fail($sformatf(
+           "%s requested while the slot still waits for beats of %h", where, burst[slot].addr));
+    end
+    other_pending = req_pending[other] && line_of(req_seen[other].addr) == line;
+    other_active  = burst[other].active && line_of(burst[other].addr) == line;
+    if (other_pending || other_active) begin
+      fail($sformatf("%s while the other slot fills the same line", where));
+    end
+
+    case (request.cls)
+      RD_CLASS_REFETCH, RD_CLASS_DEMAND: begin
+        if (request.cls == RD_CLASS_REFETCH) begin
+          if (!refetch_way.exists(line)) begin
+            fail($sformatf("%s: no data or tag error calls for a refetch of this line", where));
+          end else begin
+            burst[slot].refetch_way = refetch_way[line] < 0 ? -1 : refetch_way[line];
+            refetch_way.delete(line);
+          end
+          tokens_expected++;
+        end else begin
+          if (refetch_way.exists(line) && refetch_way[line] != REFETCH_OPTIONAL) begin
+            fail($sformatf(
+                 "%s follows a data or tag error and must use the error refetch class", where));
+          end
+          refetch_way.delete(line);
+          if (must_resident(line, at)) begin
+            fail($sformatf(
+                 "%s, but the line is resident and its set never held more than four lines", where
+                 ));
+          end
+        end
+        index = find_outstanding_half(request.addr);
+        if (index < 0) begin
+          fail($sformatf("%s: no outstanding fetch needs that half line", where));
+        end else begin
+          burst[slot].critical_id  = outstanding[index].id;
+          burst[slot].has_critical = 1'b1;
+        end
+        recent_miss.push_back(line);
+        if (recent_miss.size() > 16) begin
+          void'(recent_miss.pop_front());
+        end
+      end
+      RD_CLASS_PREFETCH: begin
+        follows = line_outstanding(line - 1);
+        foreach (recent_miss[i]) begin
+          if (recent_miss[i] == line - 1) begin
+            follows = 1'b1;
+          end
+        end
+        if (!follows) begin
+          fail($sformatf("%s does not follow a missed line", where));
+        end
+        if (request.addr[LINE_OFFSET_W-1:0] != '0) begin
+          fail($sformatf("%s does not start at the first half of the line", where));
+        end
+        if (must_resident(line, at)) begin
+          fail($sformatf("%s, but the line is resident", where));
+        end
+      end
+      default: fail($sformatf("%s: the cache never issues the device class", where));
+    endcase
+
+    add_set_line(line);
+    lines[line] = '{state: LINE_FILLING, done_cycle: 0, invalid_cycle: 0};
+  endfunction
+
+  function automatic void start_burst(input int slot, input mln_rd_req_t request, input cycle_t at);
+    line_t          line = line_of(request.addr);
+    mln_fill_plan_t plan;
+    int             latency;
+
+    if (fill_plans.exists(line)) begin
+      plan = fill_plans[line];
+      fill_plans.delete(line);
+    end else begin
+      latency = $urandom_range(latency_max, latency_min);
+      if ($urandom_range(99) < latency_l2_percent) begin
+        latency = L2_LATENCY;
+      end
+      plan.latency = latency;
+      for (int i = 0; i < FILL_BEATS; i++) begin
+        plan.gap[i] = $urandom_range(gap_max);
+      end
+      plan.error_beat = -1;
+      plan.error_resp = AXI_RESP_OKAY;
+      if ($urandom_range(99) < fill_error_percent) begin
+        plan.error_beat = $urandom_range(FILL_BEATS - 1);
+        plan.error_resp = $urandom_range(1) != 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      end
+    end
+
+    burst[slot].active      = 1'b1;
+    burst[slot].addr        = request.addr;
+    burst[slot].cls         = request.cls;
+    burst[slot].grant_cycle = at;
+    burst[slot].beat        = 0;
+    if (plan.latency < 1) begin
+      plan.latency = 1;
+    end
+    burst[slot].next_cycle = at + cycle_t'(plan.latency);
+    burst[slot].gap        = plan.gap;
+    burst[slot].error_beat = plan.error_beat;
+    burst[slot].error_resp = plan.error_resp;
+    burst[slot].failed     = 1'b0;
+    burst[slot].flushed    = 1'b0;
+    burst[slot].row_cycle  = '{0, 0};
+  endfunction
+
+  function automatic void fill_failed(input int slot, input int beat, input cycle_t at);
+    line_t line = line_of(burst[slot].addr);
+    stat_fill_errors++;
+    burst[slot].failed = 1'b1;
+    failed_fills.push_back('{line: line, end_cycle: at + cycle_t'(FILL_BEATS), event_seen: 1'b0
+                           });
+    if (burst[slot].cls == RD_CLASS_PREFETCH) begin
+      return;
+    end
+    if (burst[slot].flushed) begin
+      token_slack++;
+      return;
+    end
+    tokens_expected++;
+    if (!burst[slot].has_critical) begin
+      return;
+    end
+    foreach (outstanding[i]) begin
+      if (outstanding[i].id == burst[slot].critical_id) begin
+        if (beat <= critical_beat(outstanding[i].addr)) begin
+          outstanding[i].error_required = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void finish_burst(input int slot, input cycle_t at);
+    line_t line = line_of(burst[slot].addr);
+    burst[slot].active = 1'b0;
+    if (burst[slot].failed) begin
+      invalidate_line(line, at);
+      return;
+    end
+    lines[line].state      = burst[slot].flushed ? LINE_MAYBE : LINE_VALID;
+    lines[line].done_cycle = at;
+    // Flips made after a row was written survive the fill
+    for (int k = 0; k < WORDS_PER_LINE; k++) begin
+      longint unsigned word = line * line_t'(WORDS_PER_LINE) + line_t'(k);
+      int row = ((k >> 2) == int'(burst[slot].addr[5])) ? 0 : 1;
+      if (corrupt.exists(word) && corrupt[word].flip_cycle <= burst[slot].row_cycle[row] + 2) begin
+        corrupt.delete(word);
+      end
+    end
+    fill_checks.push_back('{line: line, due_cycle: at + 3, way: burst[slot].refetch_way});
+  endfunction
+
+  function automatic void observe_requests(input cycle_t at);
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      mln_rd_req_t request = icache_arb_rd_req[s];
+      if (request.valid) begin
+        if (!ctrl_icache_run && !run_q) begin
+          fail($sformatf("slot %0d requests %h while the pair is not in RUN", s, request.addr));
+        end
+        if (!req_pending[s]) begin
+          new_request(s, request, at);
+          req_pending[s] = 1'b1;
+          req_seen[s]    = request;
+        end
+        if (arb_icache_grant[s]) begin
+          start_burst(s, request, at);
+          req_pending[s] = 1'b0;
+          req_wait[s]    = 0;
+          req_delay[s]   = $urandom_range(grant_delay_max);
+          last_fill_activity = at;
+        end else begin
+          req_wait[s]++;
+        end
+      end else if (req_pending[s]) begin
+        if (!flush_q && !ctrl_icache_flush) begin
+          fail($sformatf(
+               "slot %0d withdrew its request for %h before the grant", s, req_seen[s].addr));
+        end
+        invalidate_line(line_of(req_seen[s].addr), at);
+        req_pending[s] = 1'b0;
+        req_wait[s]    = 0;
+      end
+    end
+  endfunction
+
+  function automatic void observe_beat(input cycle_t at);
+    int slot;
+    int beat;
+    if (!axi_icache_rd_rsp.valid || int'(axi_icache_rd_rsp.kind) >= FILL_SLOTS) begin
+      return;
+    end
+    slot = int'(axi_icache_rd_rsp.kind);
+    beat = burst[slot].beat;
+    last_fill_activity = at;
+    if (beat == 1) begin
+      burst[slot].row_cycle[0] = at;
+    end
+    if (beat == 3) begin
+      burst[slot].row_cycle[1] = at;
+    end
+    if (axi_icache_rd_rsp.resp != AXI_RESP_OKAY && !burst[slot].failed) begin
+      fill_failed(slot, beat, at);
+    end
+    burst[slot].beat++;
+    if (axi_icache_rd_rsp.last) begin
+      finish_burst(slot, at);
+    end
+  endfunction
+
+  // Scrub read handshake
+  function automatic void observe_scrub_ack(input cycle_t at);
+    if (!(scrub_icache_req.valid && icache_scrub_ack)) begin
+      return;
+    end
+    if (scrub_todo.size() != 0) begin
+      void'(scrub_todo.pop_front());
+    end
+    last_event_cycle = at;
+  endfunction
+
+  function automatic void observe_accept(input cycle_t at);
+    mln_fetch_rec_t fetch;
+    line_t          line;
+    int             set;
+    bit             older_strict = 1'b1;
+
+    fetch_accepted = core_icache_req.valid && icache_core_ready;
+    if (!fetch_accepted) begin
+      return;
+    end
+    if (!ctrl_icache_run && !run_q) begin
+      fail($sformatf("fetch %h accepted while the pair is not in RUN", core_icache_req.addr));
+    end
+    stat_accepted++;
+    line = line_of(core_icache_req.addr);
+    set  = set_of_line(line);
+    foreach (outstanding[i]) begin
+      older_strict &= outstanding[i].strict;
+    end
+
+    fetch.id = next_fetch_id++;
+    fetch.addr = core_icache_req.addr;
+    fetch.accept_cycle = at;
+    fetch.device = in_device(fetch.addr);
+    fetch.error_required = fetch.device;
+    fetch.event_seen = 1'b0;
+    fetch.device_events = 0;
+    fetch.expect_event = must_resident(line, at) &&
+        (corrupt.exists(word_of(fetch.addr)) || tag_corrupt[set] != '0);
+    fetch.strict = !fetch.device && must_resident(line, at) && older_strict &&
+        !corrupt.exists(word_of(fetch.addr)) && tag_corrupt[set] == '0 && !flush_q && !clear_q &&
+        !scrub_icache_req.valid;
+    stat_expect_event += fetch.expect_event;
+    outstanding.push_back(fetch);
+  endfunction
+
+  function automatic void observe_control(input cycle_t at);
+    if (ctrl_icache_flush) begin
+      flush_cycle = at;
+      foreach (outstanding[i]) begin
+        flushed.push_back(outstanding[i]);
+      end
+      outstanding.delete();
+      for (int s = 0; s < FILL_SLOTS; s++) begin
+        if (burst[s].active) begin
+          burst[s].flushed = 1'b1;
+        end
+      end
+      token_slack += cycle_t'(refetch_way.num());
+      refetch_way.delete();
+    end
+    if (ctrl_icache_clear) begin
+      if (icache_ctrl_busy) begin
+        fail("pair clear applied by the testbench while the cache is busy");
+      end
+      lines.delete();
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        set_lines[s].delete();
+        tag_corrupt[s] = '0;
+      end
+      corrupt.delete();
+      token_slack += cycle_t'(refetch_way.num());
+      refetch_way.delete();
+      recent_miss.delete();
+    end
+  endfunction
+
+  function automatic void check_busy(input cycle_t at, input bit owed);
+    if (owed && !icache_ctrl_busy) begin
+      fail("busy is low while a granted fill still waits for beats");
+    end
+    if (!owed && icache_ctrl_busy && at > last_fill_activity + 2) begin
+      bit any_active = 1'b0;
+      for (int s = 0; s < FILL_SLOTS; s++) begin
+        any_active |= burst[s].active;
+      end
+      if (!any_active) begin
+        fail("busy is high with no granted fill outstanding");
+      end
+    end
+  endfunction
+
+  // A stall with nothing to explain it is reported once, with its length
+  function automatic void check_ready(input cycle_t at);
+    bit quiet;
+    bit hits_only = 1'b1;
+    bit stalled;
+    quiet = ctrl_icache_run && run_q && !ctrl_icache_block && !flush_q && !clear_q
+         && !ctrl_icache_flush && !ctrl_icache_clear && fills_idle() && flushed.size() == 0
+         && at > last_fill_activity + 3 && at > last_event_cycle + 3 && !scrub_icache_req.valid;
+    foreach (outstanding[i]) begin
+      hits_only &= outstanding[i].strict;
+    end
+    stalled = quiet && hits_only && !icache_core_ready;
+    if (stalled && stall_cycles == 0) begin
+      stall_start = at;
+      stall_idle  = outstanding.size() == 0;
+    end
+    if (stalled) begin
+      stall_cycles++;
+    end else if (stall_cycles != 0) begin
+      report_stall();
+    end
+  endfunction
+
+  function automatic void report_stall();
+    string state = "has only hits in flight";
+    if (stall_idle) begin
+      state = "is idle";
+    end
+    fail($sformatf(
+         "fetch_ready low for %0d cycles from cycle %0d while the cache %s in RUN",
+         stall_cycles,
+         stall_start,
+         state
+         ));
+    stall_cycles = 0;
+  endfunction
+
+  function automatic void check_fill_contents(input cycle_t at);
+    mln_fill_check_t keep[$];
+    foreach (fill_checks[i]) begin
+      mln_fill_check_t                  item = fill_checks[i];
+      addr_t                            base = line_addr(item.line);
+      logic            [CACHE_WAYS-1:0] ways;
+      bit                               good_way = 1'b0;
+      bit                               settled;
+      if (at < item.due_cycle) begin
+        keep.push_back(item);
+        continue;
+      end
+      settled = lines.exists(item.line) && lines[item.line].state == LINE_VALID &&
+          tag_corrupt[set_of_line(item.line)] == '0;
+      if (!settled) begin
+        continue;
+      end
+      ways = ways_holding(item.line);
+      if (ways == '0) begin
+        fail($sformatf("line %h was filled but no way holds its tag with good parity", base));
+        continue;
+      end
+      if (item.way >= 0 && !ways[item.way]) begin
+        fail($sformatf(
+             "error refetch of line %h went to ways %b, not to way %0d", base, ways, item.way));
+      end
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        bit match = ways[w];
+        for (int half = 0; half < 2 && match; half++) begin
+          logic [ROW_BITS-1:0] row_bits;
+          addr_t row_addr = base + addr_t'(half * 32);
+          row_bits = data_row_read(w, int'(row_of(row_addr)));
+          for (int k = 0; k < ROW_WORDS; k++) begin
+            addr_t word_addr = row_addr + addr_t'(k * 8);
+            logic [ECC_CODE_W-1:0] code = row_bits[k*ECC_CODE_W+:ECC_CODE_W];
+            if (corrupt.exists(word_of(word_addr))) begin
+              continue;
+            end
+            if (code !== {code_check(mem(word_addr)), mem(word_addr)}) begin
+              match = 1'b0;
+            end
+          end
+        end
+        good_way |= match;
+      end
+      if (!good_way) begin
+        fail($sformatf("line %h: no way holding its tag has the memory words and check bits", base
+             ));
+      end
+    end
+    fill_checks = keep;
+  endfunction
+
+  function automatic void check_timeouts(input cycle_t at);
+    if (outstanding.size() != 0 && at > outstanding[0].accept_cycle + FETCH_TIMEOUT) begin
+      $fatal(1, "FAIL %s: fetch %h accepted in cycle %0d not answered after %0d cycles", test_name,
+             outstanding[0].addr, outstanding[0].accept_cycle, FETCH_TIMEOUT);
+    end
+  endfunction
+
+  function automatic void observe_reset(input cycle_t at);
+    if (stall_cycles != 0) begin
+      report_stall();
+    end
+    reset_model();
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      burst[s].active = 1'b0;
+      req_pending[s]  = 1'b0;
+      req_wait[s]     = 0;
+    end
+    if (core_icache_req.valid && icache_core_ready) begin
+      fail("fetch accepted during reset");
+    end
+  endfunction
+
+  // A granted fill owes beats at this cycle unless its last beat is in it
+  function automatic bit fill_owed(input cycle_t at);
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      bit last_now = axi_icache_rd_rsp.valid && axi_icache_rd_rsp.kind == AXI_KIND_W'(s)
+                  && axi_icache_rd_rsp.last;
+      if (burst[s].active && burst[s].grant_cycle < at && !last_now) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Driving of the next cycle
+  // ==========================================================================
+
+  function automatic mln_rd_rsp_t make_beat(input int slot);
+    mln_rd_rsp_t beat_out;
+    int          beat = burst[slot].beat;
+    addr_t       base = line_addr(line_of(burst[slot].addr));
+    addr_t       offset = addr_t'(32'((int'(burst[slot].addr[5:0]) + beat * 16) % 64));
+    addr_t       addr = base + offset;
+    beat_out.valid = 1'b1;
+    beat_out.kind  = AXI_KIND_W'(slot);
+    beat_out.data  = {mem(addr + 8), mem(addr)};
+    beat_out.resp  = AXI_RESP_OKAY;
+    beat_out.last  = beat == FILL_BEATS - 1;
+    if (beat == burst[slot].error_beat) begin
+      beat_out.resp = burst[slot].error_resp;
+      beat_out.data = ~beat_out.data;
+    end
+    return beat_out;
+  endfunction
+
+  task automatic drive_next(input cycle_t next);
+    int          ready_slots[$];
+    mln_rd_rsp_t beat_out;
+
+    // Fetch request
+    if (fetch_accepted && fetch_todo.size() != 0) begin
+      void'(fetch_todo.pop_front());
+    end
+    if (core_icache_req.valid && !fetch_accepted && fetch_todo.size() != 0
+        && fetch_todo[0] == core_icache_req.addr) begin
+      core_icache_req <= core_icache_req;
+    end else if (fetch_todo.size() != 0 && $urandom_range(99) < fetch_rate) begin
+      core_icache_req <= '{valid: 1'b1, addr: fetch_todo[0]};
+    end else begin
+      core_icache_req <= '0;
+    end
+
+    // Grants
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      bit pending_now = icache_arb_rd_req[s].valid && !arb_icache_grant[s];
+      grant_allow[s] <= !grant_hold && !burst[s].active
+                     && (pending_now ? req_wait[s] >= req_delay[s] : req_delay[s] == 0);
+    end
+    grant_prefer <= 1'($urandom_range(1));
+
+    // R channel
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      if (burst[s].active && burst[s].next_cycle <= next) begin
+        ready_slots.push_back(s);
+      end
+    end
+    if (!rst_n) begin
+      axi_icache_rd_rsp <= '0;
+    end else if (ready_slots.size() != 0) begin
+      int slot = ready_slots[$urandom_range(ready_slots.size()-1)];
+      beat_out = make_beat(slot);
+      axi_icache_rd_rsp <= beat_out;
+      burst[slot].next_cycle = next + 1 + cycle_t'(burst[slot].gap[burst[slot].beat]);
+    end else if (foreign_beats && $urandom_range(9) == 0) begin
+      beat_out.valid = 1'b1;
+      beat_out.kind  = AXI_KIND_W'(RD_KIND_DEV);
+      beat_out.data  = {$urandom, $urandom, $urandom, $urandom};
+      beat_out.resp  = 2'($urandom_range(3));
+      beat_out.last  = 1'b1;
+      axi_icache_rd_rsp <= beat_out;
+    end else begin
+      axi_icache_rd_rsp <= '0;
+    end
+
+    // Scrub request, held until acknowledged
+    if (scrub_icache_req.valid && !icache_scrub_ack && rst_n) begin
+      scrub_icache_req <= scrub_icache_req;
+    end else if (scrub_todo.size() != 0) begin
+      scrub_icache_req <= scrub_todo[0];
+    end else begin
+      scrub_icache_req <= '0;
+    end
+  endtask
+
+  // Grant in the first cycle of a request when the drawn delay is zero
+  assign arb_icache_grant[0] = icache_arb_rd_req[0].valid && grant_allow[0] && ctrl_icache_run
+                            && (!grant_prefer || !(icache_arb_rd_req[1].valid && grant_allow[1]));
+  assign arb_icache_grant[1] = icache_arb_rd_req[1].valid && grant_allow[1] && ctrl_icache_run
+                            && (grant_prefer || !(icache_arb_rd_req[0].valid && grant_allow[0]));
+
+  // ==========================================================================
+  // Ready independence
+  // ==========================================================================
+
+  // The fetch valid is inverted for one time unit in the second half of every
+  // cycle and restored before the clock edge, so the cache state is untouched.
+  always @(negedge clk) begin
+    logic ready_before;
+    #1;
+    ready_before = icache_core_ready;
+    core_icache_req.valid = !core_icache_req.valid;
+    #1;
+    if (rst_n && icache_core_ready !== ready_before) begin
+      fail("fetch_ready follows the fetch valid of the same cycle");
+    end
+    core_icache_req.valid = !core_icache_req.valid;
+  end
+
+  // ==========================================================================
+  // Port trace
+  // ==========================================================================
+
+  bit trace_on;
+
+  function automatic void trace_cycle(input cycle_t at);
+    $write("T %0d rst %0b run %0b blk %0b fl %0b clr %0b busy %0b", at, rst_n, ctrl_icache_run,
+           ctrl_icache_block, ctrl_icache_flush, ctrl_icache_clear, icache_ctrl_busy);
+    $write(" | req %0b:%h rdy %0b", core_icache_req.valid, core_icache_req.addr, icache_core_ready);
+    if (icache_core_rsp.valid) begin
+      $write(" | rsp e%0b %h", icache_core_rsp.error, icache_core_rsp.data);
+    end
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      string cls = class_name(icache_arb_rd_req[s].cls);
+      if (icache_arb_rd_req[s].valid) begin
+        $write(" | ar%0d %s %h g%0b", s, cls, icache_arb_rd_req[s].addr, arb_icache_grant[s]);
+      end
+    end
+    if (axi_icache_rd_rsp.valid) begin
+      $write(" | r%0d %0d l%0b", axi_icache_rd_rsp.kind, axi_icache_rd_rsp.resp,
+             axi_icache_rd_rsp.last);
+    end
+    if (icache_arb_token_take != '0) begin
+      $write(" | token %b", icache_arb_token_take);
+    end
+    if (icache_fcu_fetch_event.valid) begin
+      $write(" | ev %s syn %h way %0d set %0d %h", icache_fcu_fetch_event.kind.name(),
+             icache_fcu_fetch_event.syndrome, icache_fcu_fetch_event.way,
+             icache_fcu_fetch_event.set, icache_fcu_fetch_event.addr);
+    end
+    if (icache_fcu_fill_event.valid) begin
+      $write(" | fill ev %s %h", icache_fcu_fill_event.kind.name(), icache_fcu_fill_event.addr);
+    end
+    if (scrub_icache_req.valid) begin
+      $write(" | scrub f%0b row %0d ack %0b", scrub_icache_req.forced, scrub_icache_req.row,
+             icache_scrub_ack);
+    end
+    if (icache_fcu_scrub_event.valid) begin
+      $write(" | scrub ev %s set %0d way %0d", icache_fcu_scrub_event.kind.name(),
+             icache_fcu_scrub_event.set, icache_fcu_scrub_event.way);
+    end
+    $write("\n");
+  endfunction
+
+  // ==========================================================================
+  // Cycle process
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle_t at;
+    bit     owed;
+    at = cycle;
+    if (trace_on) begin
+      trace_cycle(at);
+    end
+    if (!rst_n) begin
+      observe_reset(at);
+      fetch_accepted = 1'b0;
+    end else begin
+      owed = fill_owed(at);
+      observe_fetch_event(at);
+      observe_fill_event(at);
+      observe_scrub_event(at);
+      observe_responses(at);
+      tokens_seen += cycle_t'(icache_arb_token_take[0]) + cycle_t'(icache_arb_token_take[1]);
+      observe_requests(at);
+      observe_beat(at);
+      observe_scrub_ack(at);
+      observe_accept(at);
+      observe_control(at);
+      check_busy(at, owed);
+      check_ready(at);
+      check_fill_contents(at);
+      check_timeouts(at);
+      if (flushed.size() != 0 && at > flush_cycle + 1) begin
+        flushed.delete();
+      end
+    end
+    run_q   = ctrl_icache_run;
+    flush_q = ctrl_icache_flush;
+    clear_q = ctrl_icache_clear;
+    cycle++;
+    drive_next(cycle);
+  end
+
+  // ==========================================================================
+  // Address regions
+  // ==========================================================================
+
+  localparam int unsigned HOT_TAGS = 3;
+  localparam int unsigned HOT_SETS = 64;
+  localparam int unsigned THRASH_TAGS = 8;
+  localparam int unsigned THRASH_FIRST = 72;
+  localparam int unsigned THRASH_SETS = 48;
+
+  addr_t hot_base[HOT_TAGS];
+  addr_t thrash_base[THRASH_TAGS];
+  addr_t hammer_todo[$];
+  cycle_t cycle_limit;
+
+  function automatic addr_t hot_addr(input int tag, input int set, input int word);
+    return hot_base[tag] + addr_t'(set * LINE_BYTES + word * 8);
+  endfunction
+
+  function automatic addr_t thrash_addr(input int tag, input int set, input int word);
+    return thrash_base[tag] + addr_t'(set * LINE_BYTES + word * 8);
+  endfunction
+
+  function automatic void pick_regions();
+    addr_t used[$];
+    while (used.size() < HOT_TAGS + THRASH_TAGS) begin
+      addr_t base = {27'($urandom), 13'b0};
+      bit    fresh = !in_device(base) && !in_device(base + 8191);
+      foreach (used[i]) begin
+        fresh &= used[i] != base;
+      end
+      if (fresh) begin
+        used.push_back(base);
+      end
+    end
+    foreach (hot_base[i]) begin
+      hot_base[i] = used[i];
+    end
+    foreach (thrash_base[i]) begin
+      thrash_base[i] = used[HOT_TAGS+i];
+    end
+  endfunction
+
+  function automatic addr_t pick_target(input int hot_percent);
+    int word = $urandom_range(WORDS_PER_LINE - 1);
+    if ($urandom_range(99) < hot_percent) begin
+      int tag = $urandom_range(HOT_TAGS - 1);
+      int set = $urandom_range(HOT_SETS - 1);
+      return hot_addr(tag, set, word);
+    end else begin
+      int tag = $urandom_range(THRASH_TAGS - 1);
+      int set = THRASH_FIRST + $urandom_range(THRASH_SETS - 1);
+      return thrash_addr(tag, set, word);
+    end
+  endfunction
+
+  function automatic bit in_regions(input addr_t addr);
+    foreach (hot_base[i]) begin
+      if (addr >= hot_base[i] && addr < hot_base[i] + HOT_SETS * LINE_BYTES) begin
+        return 1'b1;
+      end
+    end
+    foreach (thrash_base[i]) begin
+      addr_t first = thrash_base[i] + addr_t'(THRASH_FIRST) * LINE_BYTES;
+      addr_t last = first + addr_t'(THRASH_SETS) * LINE_BYTES;
+      if (addr >= first && addr < last) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  task automatic tick(input int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic fetch(input addr_t addr);
+    fetch_todo.push_back(addr);
+  endtask
+
+  task automatic wait_idle(input int limit = 20000);
+    int waited = 0;
+    int quiet = 0;
+    while (quiet < 4) begin
+      @(negedge clk);
+      quiet = model_idle() ? quiet + 1 : 0;
+      waited++;
+      if (waited > limit) begin
+        $fatal(1, "FAIL %s: cache not idle after %0d cycles (%0d fetches outstanding)", test_name,
+               limit, outstanding.size());
+      end
+    end
+  endtask
+
+  task automatic wait_filled(input line_t line, input cycle_t after, input int limit = 2000);
+    int waited = 0;
+    while (1) begin
+      if (lines.exists(line)) begin
+        if (lines[line].done_cycle > after) begin
+          return;
+        end
+      end
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        $fatal(1, "FAIL %s: line %h not filled after %0d cycles", test_name, line_addr(line),
+               limit);
+      end
+    end
+  endtask
+
+  task automatic wait_burst(input addr_t addr, input int beats);
+    int waited = 0;
+    while (1) begin
+      for (int s = 0; s < FILL_SLOTS; s++) begin
+        bit same_line = line_of(burst[s].addr) == line_of(addr);
+        if (burst[s].active && same_line && burst[s].beat >= beats) begin
+          return;
+        end
+      end
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        $fatal(1, "FAIL %s: no fill of %h reached beat %0d", test_name, addr, beats);
+      end
+    end
+  endtask
+
+  task automatic wait_request();
+    int waited = 0;
+    while (!req_pending[0] && !req_pending[1]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        $fatal(1, "FAIL %s: no fill request", test_name);
+      end
+    end
+  endtask
+
+  task automatic expect_count(input string what, input longint unsigned seen,
+                              input longint unsigned expected);
+    if (seen != expected) begin
+      fail($sformatf("%s: %0d seen, %0d expected", what, seen, expected));
+    end
+  endtask
+
+  task automatic set_plan(input addr_t addr, input int latency, input int gap1,
+                          input int error_beat, input logic [1:0] error_resp);
+    mln_fill_plan_t plan;
+    plan.latency              = latency;
+    plan.gap                  = '{0, gap1, 0, 0};
+    plan.error_beat           = error_beat;
+    plan.error_resp           = error_resp;
+    fill_plans[line_of(addr)] = plan;
+  endtask
+
+  task automatic block_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic start();
+    cfg                = '0;
+    cfg.device_base    = DEVICE_BASE_RESET;
+    cfg.device_mask    = DEVICE_MASK_RESET;
+    cfg.bucket_depth   = BUCKET_DEPTH_RESET;
+    cfg.refill_period  = REFILL_PERIOD_RESET;
+    cfg.retry_window   = RETRY_WINDOW_RESET;
+    cfg.scrub_interval = SCRUB_INTERVAL_RESET;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      cfg.weight[p] = WEIGHT_RESET;
+    end
+    pick_regions();
+    ctrl_icache_run = 1'b1;
+    #1 rst_n = 1'b0;
+    tick(4);
+    rst_n = 1'b1;
+    tick(2);
+  endtask
+
+  // Pair fence, drain, clear and restart as the pair controller runs them
+  task automatic fence(input bit mismatch, input bit keep_fetch);
+    int waited = 0;
+    if (mismatch) begin
+      @(negedge clk);
+      ctrl_icache_block = 1'b1;
+    end
+    @(negedge clk);
+    ctrl_icache_run   = 1'b0;
+    ctrl_icache_flush = 1'b1;
+    if (!keep_fetch) begin
+      fetch_todo.delete();
+    end
+    @(negedge clk);
+    ctrl_icache_flush = 1'b0;
+
+    // Drain
+    while (icache_ctrl_busy || !fills_idle()) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        $fatal(1, "FAIL %s: fill drain did not end after the fence", test_name);
+      end
+    end
+    @(negedge clk);
+    ctrl_icache_clear = 1'b1;
+    @(negedge clk);
+    ctrl_icache_clear = 1'b0;
+    repeat (PAIR_RESET_CYCLES) @(negedge clk);
+    ctrl_icache_block = 1'b0;
+    ctrl_icache_run   = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Fetch streams
+  // ==========================================================================
+
+  task automatic run_stream(input int count, input int hot_percent, input int hammer_percent,
+                            input int device_percent = 0);
+    addr_t pc = pick_target(hot_percent);
+    int    run_left = $urandom_range(24, 1);
+    for (int i = 0; i < count; i++) begin
+      while (fetch_todo.size() >= 4) begin
+        @(negedge clk);
+      end
+      fetch_todo.push_back(pc);
+
+      // Next address: hammer burst, sequential word or branch
+      if (hammer_todo.size() != 0) begin
+        pc = hammer_todo.pop_front();
+      end else if (run_left > 0 && in_regions(pc + 8)) begin
+        pc += 8;
+        run_left--;
+      end else if ($urandom_range(99) < device_percent) begin
+        // Last words below the device region, then a fetch inside it
+        addr_t below = cfg.device_base - LINE_BYTES;
+        for (int word = $urandom_range(7, 4); word < WORDS_PER_LINE; word++) begin
+          hammer_todo.push_back(below + addr_t'(word * 8));
+        end
+        hammer_todo.push_back(cfg.device_base + addr_t'($urandom_range(511) * 8));
+        pc = hammer_todo.pop_front();
+      end else if ($urandom_range(99) < hammer_percent) begin
+        int set = THRASH_FIRST + $urandom_range(THRASH_SETS - 1);
+        int count_tags = $urandom_range(THRASH_TAGS, 5);
+        int rounds = $urandom_range(3, 1);
+        repeat (rounds) begin
+          for (int t = 0; t < count_tags; t++) begin
+            hammer_todo.push_back(thrash_addr(t, set, $urandom_range(WORDS_PER_LINE - 1)));
+          end
+        end
+        pc = hammer_todo.pop_front();
+      end else begin
+        pc       = pick_target(hot_percent);
+        run_left = $urandom_range(24, 1);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Fault injection
+  // ==========================================================================
+
+  task automatic flip_data(input addr_t addr, input int count, output bit done);
+    line_t                   line = line_of(addr);
+    int                      row = int'(row_of(addr));
+    int                      word = int'(addr[4:3]);
+    int                      first;
+    int                      second;
+    logic  [ CACHE_WAYS-1:0] ways;
+    logic  [ECC_CHECK_W-1:0] syndrome;
+
+    done = 1'b0;
+    if (corrupt.exists(word_of(addr))) begin
+      return;
+    end
+    ways = ways_holding(line);
+    if (ways == '0) begin
+      return;
+    end
+    first = $urandom_range(ECC_CODE_W - 1);
+    second = (first + $urandom_range(ECC_CODE_W - 1, 1)) % ECC_CODE_W;
+    syndrome = code_column(first);
+    if (count == 2) begin
+      syndrome ^= code_column(second);
+    end
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (ways[w]) begin
+        data_bit_flip(w, row, word * ECC_CODE_W + first);
+        if (count == 2) begin
+          data_bit_flip(w, row, word * ECC_CODE_W + second);
+        end
+      end
+    end
+    corrupt[word_of(addr)] = '{flips: count, syndrome: syndrome, ways: ways, flip_cycle: cycle};
+    stat_flips++;
+    done = 1'b1;
+  endtask
+
+  task automatic flip_tag(input addr_t addr, output bit done);
+    line_t                  line = line_of(addr);
+    int                     set = set_of_line(line);
+    logic  [CACHE_WAYS-1:0] ways = ways_holding(line);
+    done = 1'b0;
+    if ($countones(ways) != 1) begin
+      return;
+    end
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (ways[w]) begin
+        tag_bit_flip(w, set, $urandom_range(TAG_ENTRY_W - 1));
+        tag_corrupt[set][w] = 1'b1;
+      end
+    end
+    stat_flips++;
+    done = 1'b1;
+  endtask
+
+  // One fault in a resident hot line: 0 single data, 1 double data, 2 tag, 3 tags of two lines
+  task automatic flip_random(input int kind);
+    bit done;
+    bit usable;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      int    set   = $urandom_range(HOT_SETS - 1);
+      int    tag   = $urandom_range(HOT_TAGS - 1);
+      addr_t addr  = hot_addr(tag, set, $urandom_range(WORDS_PER_LINE - 1));
+      addr_t other = hot_addr((tag + 1) % HOT_TAGS, set, 0);
+      usable = must_resident(line_of(addr), cycle) && !set_filling(set) && tag_corrupt[set] == '0;
+      usable &= !line_corrupt(line_of(addr)) && !line_outstanding(line_of(addr));
+      if (kind == 3) begin
+        usable &= must_resident(line_of(other), cycle) && !line_outstanding(line_of(other));
+      end
+      if (!usable) begin
+        continue;
+      end
+      if (kind >= 2) begin
+        flip_tag(addr, done);
+        if (done && kind == 3) begin
+          flip_tag(other, done);
+        end
+      end else begin
+        flip_data(addr, kind + 1, done);
+      end
+      if (done) begin
+        return;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_stream();
+    run_stream(6000, 40, 10, 2);
+  endtask
+
+  task automatic test_fill_errors();
+    fill_error_percent = 8;
+    run_stream(5000, 40, 10);
+  endtask
+
+  task automatic test_flips();
+    fork
+      run_stream(8000, 60, 8);
+    join_none
+    while (stat_accepted < 7000) begin
+      tick($urandom_range(60, 15));
+      flip_random($urandom_range(3));
+    end
+    wait fork;
+    if (stat_events[EVT_DATA_SINGLE] == 0 || stat_events[EVT_DATA_DOUBLE] == 0
+        || stat_events[EVT_TAG_PARITY] == 0) begin
+      fail($sformatf(
+           "flips produced too few events: single %0d double %0d tag %0d",
+           stat_events[EVT_DATA_SINGLE],
+           stat_events[EVT_DATA_DOUBLE],
+           stat_events[EVT_TAG_PARITY]
+           ));
+    end
+  endtask
+
+  task automatic test_pressure();
+    fetch_rate         = 100;
+    grant_delay_max    = 0;
+    latency_min        = 1;
+    latency_max        = 3;
+    latency_l2_percent = 0;
+    gap_max            = 0;
+    foreach (req_delay[s]) begin
+      req_delay[s] = 0;
+    end
+    fork
+      run_stream(8000, 50, 15);
+    join_none
+    while (stat_accepted < 7000) begin
+      tick($urandom_range(40, 10));
+      flip_random($urandom_range(3));
+    end
+    wait fork;
+  endtask
+
+  task automatic test_mixed();
+    fill_error_percent = 4;
+    fork
+      run_stream(8000, 60, 10, 2);
+    join_none
+    while (stat_accepted < 7000) begin
+      int choice = $urandom_range(99);
+      tick($urandom_range(50, 10));
+      if (choice < 3) begin
+        fence(1'($urandom_range(1)), 1'b1);
+      end else if (choice < 5) begin
+        block_reset($urandom_range(4, 1));
+      end else begin
+        flip_random($urandom_range(3));
+      end
+    end
+    wait fork;
+  endtask
+
+  task automatic test_tag_other_way();
+    addr_t           first = hot_addr(0, 20, 3);
+    addr_t           second = hot_addr(1, 20, 6);
+    longint unsigned tags = stat_events[EVT_TAG_PARITY];
+    longint unsigned refetches;
+    bit              done;
+
+    fetch(first);
+    fetch(second);
+    wait_idle();
+    fetch(first);
+    fetch(second);
+    wait_idle();
+    flip_tag(first, done);
+    if (!done) begin
+      fail("could not locate the way of the first line");
+    end
+    refetches = stat_fills[RD_CLASS_REFETCH];
+    fetch(second);
+    wait_idle();
+    expect_count("tag parity events", stat_events[EVT_TAG_PARITY] - tags, 1);
+    expect_count("error refetches after the tag error", stat_fills[RD_CLASS_REFETCH] - refetches,
+                 1);
+
+    // The first line was invalidated with its set
+    fetch(first);
+    wait_idle();
+    fetch(first);
+    fetch(second);
+    wait_idle();
+  endtask
+
+  task automatic test_filling_error();
+    addr_t           line_x;
+    addr_t           line_y;
+    longint unsigned fill_errors;
+    bit              done;
+
+    // Bit flip in the first row of a line whose second row is still to come
+    line_x = hot_addr(0, 30, 1);
+    line_y = hot_addr(1, 30, 0);
+    set_plan(line_x, 6, 24, -1, AXI_RESP_OKAY);
+    fetch(line_x);
+    wait_burst(line_x, 2);
+    tick(5);
+    flip_data(hot_addr(0, 30, 2), 1, done);
+    if (!done) begin
+      fail("tag of the filling line is not written with its first row");
+    end
+    fetch(hot_addr(0, 30, 2));
+    fetch(line_y);
+    wait_idle();
+    fetch(hot_addr(0, 30, 2));
+    wait_idle();
+
+    // SLVERR on the second row while fetches for the line and its set wait
+    fill_errors = stat_fill_errors;
+    line_x = hot_addr(0, 34, 0);
+    line_y = hot_addr(2, 34, 5);
+    set_plan(line_x, 5, 15, 2, AXI_RESP_SLVERR);
+    fetch(line_x);
+    tick(9);
+    fetch(hot_addr(0, 34, 4));
+    fetch(line_y);
+    wait_idle();
+    expect_count("failed fills", stat_fill_errors - fill_errors, 1);
+
+    // DECERR on the beat with the critical word
+    line_x = hot_addr(0, 38, 1);
+    set_plan(line_x, 7, 0, 0, AXI_RESP_DECERR);
+    fetch(line_x);
+    fetch(hot_addr(1, 38, 1));
+    wait_idle();
+    fetch(line_x);
+    wait_idle();
+
+    // DECERR after the critical word was forwarded
+    line_x = hot_addr(0, 42, 0);
+    set_plan(line_x, 3, 4, 1, AXI_RESP_DECERR);
+    fetch(line_x);
+    fetch(hot_addr(1, 42, 1));
+    wait_idle();
+  endtask
+
+  task automatic test_refetch_slverr();
+    addr_t           addr = hot_addr(2, 40, 3);
+    longint unsigned tokens = tokens_seen;
+    longint unsigned errors_before = stat_error_rsp;
+    bit              done;
+
+    fetch(addr);
+    wait_idle();
+    tokens = tokens_seen;
+    fetch(addr);
+    wait_idle();
+    set_plan(addr, 8, 0, 0, AXI_RESP_SLVERR);
+    flip_data(addr, 1, done);
+    if (!done) begin
+      fail("could not locate the way of the line");
+    end
+    fetch(addr);
+    wait_idle();
+    expect_count("data error events", stat_events[EVT_DATA_SINGLE], 1);
+    expect_count("fill error events", stat_events[EVT_FILL_ERROR], 1);
+    expect_count("error responses", stat_error_rsp - errors_before, 1);
+    expect_count("tokens for a refetch that failed", tokens_seen - tokens, 2);
+    fetch(addr);
+    wait_idle();
+  endtask
+
+  task automatic test_refetch_bad_again();
+    addr_t           addr = hot_addr(1, 41, 5);
+    line_t           line = line_of(addr);
+    longint unsigned tokens;
+    cycle_t          flip_cycle;
+    bit              done;
+
+    fetch(addr);
+    wait_idle();
+    tokens = tokens_seen;
+    flip_cycle = cycle;
+    flip_data(addr, 1, done);
+    if (!done) begin
+      fail("could not locate the way of the line");
+    end
+    fetch(addr);
+    wait_filled(line, flip_cycle);
+
+    // Right after the refetch: the row it just wrote goes bad again
+    flip_data(addr, 1, done);
+    if (!done) begin
+      fail("could not locate the way of the refetched line");
+    end
+    wait_idle();
+    fetch(addr);
+    wait_idle();
+    fetch(addr);
+    wait_idle();
+    expect_count("data error events", stat_events[EVT_DATA_SINGLE], 2);
+    expect_count("error refetches", stat_fills[RD_CLASS_REFETCH], 2);
+    expect_count("tokens", tokens_seen - tokens, 2);
+  endtask
+
+  task automatic test_fill_vs_fetch();
+    for (int set = 10; set < 18; set++) begin
+      fetch(hot_addr(0, set, 0));
+    end
+    wait_idle();
+    fetch_rate = 100;
+    for (int variant = 0; variant < 6; variant++) begin
+      addr_t miss = hot_addr(variant % HOT_TAGS, 40 + 2 * variant, variant % WORDS_PER_LINE);
+      set_plan(miss, 4, 3 + variant, -1, AXI_RESP_OKAY);
+      set_plan(miss + LINE_BYTES, 2 + variant, variant, -1, AXI_RESP_OKAY);
+      fetch(miss);
+      for (int i = 0; i < 48; i++) begin
+        fetch(hot_addr(0, 10 + (i % 8), (i / 8) % WORDS_PER_LINE));
+      end
+      wait_idle();
+      fetch(miss ^ addr_t'(32));
+      fetch(miss + LINE_BYTES);
+      wait_idle();
+    end
+  endtask
+
+  task automatic test_device();
+    addr_t           below = DEVICE_BASE_RESET - LINE_BYTES;
+    longint unsigned prefetch = stat_fills[RD_CLASS_PREFETCH];
+    longint unsigned tokens = tokens_seen;
+
+    fetch(DEVICE_BASE_RESET + 40'h1008);
+    wait_idle();
+    expect_count("device fetch events", stat_events[EVT_DEVICE_FETCH], 1);
+    expect_count("fill requests for a device fetch",
+                 stat_fills[RD_CLASS_DEMAND] + stat_fills[RD_CLASS_REFETCH], 0);
+
+    // Miss on the last line below the region: no prefetch into it
+    fetch(below + 16);
+    wait_idle();
+    expect_count("prefetches into the device region", stat_fills[RD_CLASS_PREFETCH] - prefetch, 0);
+    for (int word = 3; word < 8; word++) begin
+      fetch(below + addr_t'(word * 8));
+    end
+    fetch(DEVICE_BASE_RESET);
+    wait_idle();
+    expect_count("device fetch events", stat_events[EVT_DEVICE_FETCH], 2);
+
+    // A miss with a normal next line does prefetch
+    prefetch = stat_fills[RD_CLASS_PREFETCH];
+    fetch(hot_addr(0, 50, 2));
+    wait_idle();
+    expect_count("prefetches after a miss", stat_fills[RD_CLASS_PREFETCH] - prefetch, 1);
+    expect_count("tokens", tokens_seen - tokens, 0);
+
+    // Region moved; the old region is ordinary memory now
+    cfg.device_base = 40'h12_3400_0000;
+    cfg.device_mask = 40'hFF_FF00_0000;
+    block_reset(3);
+    tick(2);
+    prefetch = stat_fills[RD_CLASS_PREFETCH];
+    fetch(DEVICE_BASE_RESET + 40'h40);
+    fetch(40'h12_33FF_FFC0 + 40'h8);
+    wait_idle();
+    fetch(40'h12_3400_0100);
+    fetch(40'h12_3480_0000);
+    wait_idle();
+    expect_count("device fetch events", stat_events[EVT_DEVICE_FETCH], 4);
+    expect_count("prefetches", stat_fills[RD_CLASS_PREFETCH] - prefetch, 1);
+  endtask
+
+  task automatic test_fence();
+    addr_t  addr = hot_addr(0, 5, 2);
+    cycle_t start_cycle;
+
+    // Fill waiting for its grant
+    grant_hold = 1'b1;
+    fetch(addr);
+    wait_request();
+    tick(3);
+    fence(1'b1, 1'b0);
+    grant_hold = 1'b0;
+    fetch(addr);
+    wait_idle();
+
+    // Granted fill still waiting for beats
+    addr = hot_addr(1, 6, 7);
+    set_plan(addr, 30, 0, -1, AXI_RESP_OKAY);
+    fetch(addr);
+    wait_burst(addr, 0);
+    tick(5);
+    fence(1'b1, 1'b0);
+    fetch(addr);
+    wait_idle();
+
+    // One granted demand fill and one prefetch waiting for its grant
+    addr = hot_addr(2, 7, 0);
+    set_plan(addr, 25, 0, -1, AXI_RESP_OKAY);
+    fetch(addr);
+    wait_burst(addr, 0);
+    grant_hold  = 1'b1;
+    start_cycle = cycle;
+    while (!(req_pending[0] || req_pending[1]) && cycle < start_cycle + 10) begin
+      tick();
+    end
+    fence(1'b0, 1'b0);
+    grant_hold = 1'b0;
+    fetch(addr);
+    fetch(addr + LINE_BYTES);
+    wait_idle();
+
+    // Fences in a running stream, with the fetch still presented
+    fork
+      run_stream(3000, 50, 10);
+    join_none
+    repeat (6) begin
+      tick($urandom_range(400, 100));
+      fence(1'($urandom_range(1)), 1'b1);
+    end
+    wait fork;
+  endtask
+
+  task automatic test_reset();
+    longint unsigned accepted;
+    fork
+      run_stream(4000, 50, 10);
+    join_none
+    repeat (8) begin
+      tick($urandom_range(400, 60));
+      block_reset($urandom_range(6, 1));
+    end
+    wait fork;
+    wait_idle();
+
+    // A fetch presented across the reset is accepted in the first cycle after it
+    fetch_rate = 100;
+    @(negedge clk);
+    rst_n = 1'b0;
+    fetch(hot_addr(0, 3, 3));
+    tick(3);
+    accepted = stat_accepted;
+    rst_n    = 1'b1;
+    @(negedge clk);
+    expect_count("fetches accepted in the first cycle after reset", stat_accepted - accepted, 1);
+  endtask
+
+  task automatic test_latency();
+    addr_t addr = hot_addr(0, 60, 2);
+    int    miss_latency;
+    int    corrected_latency;
+    int    check_latency;
+    bit    done;
+
+    grant_delay_max    = 0;
+    latency_min        = L2_LATENCY;
+    latency_max        = L2_LATENCY;
+    latency_l2_percent = 0;
+    gap_max            = 0;
+    fetch_rate         = 100;
+    foreach (req_delay[s]) begin
+      req_delay[s] = 0;
+    end
+
+    fetch(addr);
+    wait_idle();
+    miss_latency = last_latency;
+    for (int i = 0; i < 16; i++) begin
+      fetch(hot_addr(0, 60, i % WORDS_PER_LINE));
+    end
+    wait_idle();
+
+    // Single-bit error in a data bit and in a check bit
+    tick(10);
+    flip_data(addr, 1, done);
+    fetch(addr);
+    wait_idle();
+    corrected_latency = last_latency;
+    tick(10);
+    begin
+      int way = 0;
+      int row = int'(row_of(addr));
+      logic [CACHE_WAYS-1:0] ways = ways_holding(line_of(addr));
+      for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+        if (ways[w]) begin
+          way = w;
+        end
+      end
+      data_bit_flip(way, row, int'(addr[4:3]) * ECC_CODE_W + ECC_DATA_W + 3);
+      corrupt[word_of(addr)] = '{flips: 1, syndrome: code_column(ECC_DATA_W + 3), ways: ways,
+                                 flip_cycle: cycle};
+    end
+    fetch(addr);
+    wait_idle();
+    check_latency = last_latency;
+
+    $display("icache latency: hit %0d..%0d cycles over %0d strict hits", strict_latency_min,
+             strict_latency_max, stat_hits);
+    $display("icache latency: cold miss %0d cycles (grant at once, %0d-cycle memory)",
+             miss_latency, L2_LATENCY);
+    $display("icache latency: single-bit data error to corrected word %0d cycles",
+             corrected_latency);
+    $display("icache latency: single-bit check error to corrected word %0d cycles", check_latency);
+    if (strict_latency_max != int'(HIT_LATENCY) || strict_latency_min != int'(HIT_LATENCY)) begin
+      fail("hit latency differs from three cycles");
+    end
+    if (corrected_latency > int'(CORRECTED_TARGET) || check_latency > int'(CORRECTED_TARGET)) begin
+      fail($sformatf("corrected word after more than %0d cycles", CORRECTED_TARGET));
+    end
+  endtask
+
+  task automatic test_scrub();
+    addr_t data_addr = hot_addr(0, 12, 6);
+    addr_t tag_addr  = hot_addr(1, 13, 1);
+    bit    done;
+    for (int set = 8; set < 16; set++) begin
+      fetch(hot_addr(0, set, 0));
+      fetch(hot_addr(1, set, 0));
+    end
+    wait_idle();
+
+    // Clean sweep of the warmed rows, forced and unforced
+    for (int row = 16; row < 32; row++) begin
+      scrub_todo.push_back('{valid: 1'b1, forced: 1'(row % 2), row: ROW_IDX_W'(row)});
+    end
+    wait_idle();
+
+    // Errors found by the scrubber invalidate without a refetch or token
+    flip_data(data_addr, 1, done);
+    flip_tag(tag_addr, done);
+    scrub_todo.push_back('{valid: 1'b1, forced: 1'b1, row: row_of(data_addr)});
+    scrub_todo.push_back('{valid: 1'b1, forced: 1'b0, row: row_of(tag_addr)});
+    wait_idle();
+    expect_count("scrub data events", stat_events[EVT_SCRUB_DATA], 1);
+    expect_count("scrub tag events", stat_events[EVT_SCRUB_TAG], 1);
+    fetch(data_addr);
+    fetch(tag_addr);
+    wait_idle();
+    expect_count("error refetches", stat_fills[RD_CLASS_REFETCH], 0);
+    expect_count("tokens", tokens_seen, 0);
+
+    // Forced scrub read and a fetch of the same bad word in one cycle
+    fetch(data_addr);
+    wait_idle();
+    fetch(data_addr);
+    wait_idle();
+    flip_data(data_addr, 1, done);
+    fetch_rate = 100;
+    @(negedge clk);
+    fetch(data_addr);
+    scrub_todo.push_back('{valid: 1'b1, forced: 1'b1, row: row_of(data_addr)});
+    wait_idle();
+    if (stat_events[EVT_SCRUB_DATA] + stat_events[EVT_DATA_SINGLE] < 2) begin
+      fail("the bad word read by the scrubber and a fetch in one cycle raised no event");
+    end
+    fetch(data_addr);
+    wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Test selection and end of test
+  // ==========================================================================
+
+  task automatic finish_test();
+    wait_idle();
+    tick(int'(FILL_EVENT_WINDOW) + 4);
+    if (stall_cycles != 0) begin
+      report_stall();
+    end
+    if (tokens_seen < tokens_expected || tokens_seen > tokens_expected + token_slack) begin
+      fail($sformatf(
+           "%0d tokens taken, %0d expected (%0d more allowed after fences and resets)",
+           tokens_seen,
+           tokens_expected,
+           token_slack
+           ));
+    end
+    foreach (refetch_way[line]) begin
+      if (refetch_way[line] != REFETCH_OPTIONAL) begin
+        addr_t base = line_addr(line);
+        fail($sformatf("error refetch of line %h decided and never requested", base));
+      end
+    end
+    $display("%s: %0d fetches accepted, %0d answered, %0d error responses", test_name,
+             stat_accepted, stat_answered, stat_error_rsp);
+    $display("%s: %0d hits in three cycles, %0d of them checked as hits", test_name, stat_hits,
+             stat_strict);
+    $display("%s: %0d fetches read an injected error in a resident line", test_name,
+             stat_expect_event);
+    $display("%s: fills demand %0d refetch %0d prefetch %0d, %0d failed, %0d flips, %0d tokens",
+             test_name, stat_fills[RD_CLASS_DEMAND], stat_fills[RD_CLASS_REFETCH],
+             stat_fills[RD_CLASS_PREFETCH], stat_fill_errors, stat_flips, tokens_seen);
+    $display("%s: events tag %0d single %0d double %0d fill %0d device %0d scrub %0d/%0d",
+             test_name, stat_events[EVT_TAG_PARITY], stat_events[EVT_DATA_SINGLE],
+             stat_events[EVT_DATA_DOUBLE], stat_events[EVT_FILL_ERROR],
+             stat_events[EVT_DEVICE_FETCH], stat_events[EVT_SCRUB_TAG],
+             stat_events[EVT_SCRUB_DATA]);
+    if (errors != 0) begin
+      $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    end
+    $display("PASS");
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > cycle_limit) begin
+      $fatal(1, "FAIL %s: watchdog after %0d cycles", test_name, cycle_limit);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "stream";
+    end
+    mem_key            = {$urandom, $urandom};
+    cycle_limit        = 400000;
+    fetch_rate         = 80;
+    grant_delay_max    = 6;
+    latency_min        = 1;
+    latency_max        = 30;
+    latency_l2_percent = 30;
+    gap_max            = 2;
+    fill_error_percent = 0;
+    foreign_beats      = $test$plusargs("FOREIGN_BEATS");
+    trace_on           = $test$plusargs("TRACE");
+    strict_latency_min = 1000;
+    strict_latency_max = 0;
+    foreach (req_delay[s]) begin
+      req_delay[s] = $urandom_range(grant_delay_max);
+    end
+    $display("%s: memory key %h", test_name, mem_key);
+
+    start();
+    case (test_name)
+      "stream":            test_stream();
+      "fill_errors":       test_fill_errors();
+      "flips":             test_flips();
+      "pressure":          test_pressure();
+      "mixed":             test_mixed();
+      "tag_other_way":     test_tag_other_way();
+      "filling_error":     test_filling_error();
+      "refetch_slverr":    test_refetch_slverr();
+      "refetch_bad_again": test_refetch_bad_again();
+      "fill_vs_fetch":     test_fill_vs_fetch();
+      "device":            test_device();
+      "fence":             test_fence();
+      "reset":             test_reset();
+      "latency":           test_latency();
+      "scrub":             test_scrub();
+      default:             $fatal(1, "FAIL: unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule
