@@ -1,0 +1,285 @@
+// ============================================================================
+// mln_pair.sv : one lockstep pair with cache and store buffer
+// ============================================================================
+
+module mln_pair
+  import mln_pkg::*;
+#(
+  parameter int unsigned PAIR_ID = 0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Cores
+  input  mln_core_out_t [NUM_ROLES-1:0] core_pair_i,
+  output mln_core_in_t  [NUM_ROLES-1:0] pair_core_o,
+  output mln_retire_t                   pair_trace_o,
+
+  // Registers
+  input  mln_cfg_t         cfg_i,
+  input  mln_pair_ctrl_t   regs_pair_ctrl_i,
+  output mln_pair_status_t pair_regs_status_o,
+
+  // Fill arbiter and token bucket
+  output logic                       pair_arb_run_o,
+  output logic                       pair_arb_clear_o,
+  output mln_rd_req_t [RD_SRC_N-1:0] pair_arb_rd_req_o,
+  input  logic        [RD_SRC_N-1:0] arb_pair_grant_i,
+  input  mln_rd_rsp_t                axi_pair_rd_rsp_i,
+  output logic        [         1:0] pair_arb_token_take_o,
+  input  logic                       arb_pair_overdraw_i,
+
+  // Store stream
+  output mln_wr_req_t pair_axi_wr_req_o,
+  input  logic        axi_pair_wr_ready_i,
+  input  mln_wr_rsp_t axi_pair_wr_rsp_i,
+
+  // Events
+  output mln_event_t [EVT_SRC_N-1:0] pair_fcu_event_o
+);
+
+  // ==========================================================================
+  // Pair control
+  // ==========================================================================
+
+  logic             ctrl_run;
+  logic             ctrl_fence;
+  logic             ctrl_clear;
+  mln_event_t       ctrl_fcu_event;
+
+  logic             cmp_mismatch;
+  logic       [2:0] cmp_mask;
+  logic             cmp_block;
+  logic             icache_ctrl_busy;
+  logic             sb_ctrl_busy;
+  logic             cq_empty;
+
+  mln_pair_ctrl u_pair_ctrl (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .regs_ctrl_i        (regs_pair_ctrl_i),
+    .ctrl_regs_status_o (pair_regs_status_o),
+    .cmp_ctrl_mismatch_i(cmp_mismatch),
+    .cmp_ctrl_mask_i    (cmp_mask),
+    .arb_ctrl_overdraw_i(arb_pair_overdraw_i),
+    .icache_ctrl_busy_i (icache_ctrl_busy),
+    .sb_ctrl_busy_i     (sb_ctrl_busy),
+    .cq_ctrl_empty_i    (cq_empty),
+    .ctrl_run_o         (ctrl_run),
+    .ctrl_fence_o       (ctrl_fence),
+    .ctrl_clear_o       (ctrl_clear),
+    .ctrl_fcu_event_o   (ctrl_fcu_event)
+  );
+
+  assign pair_arb_run_o   = ctrl_run;
+  assign pair_arb_clear_o = ctrl_clear;
+
+  // ==========================================================================
+  // Main core inputs
+  // ==========================================================================
+
+  mln_core_out_t  core_main;
+  mln_core_out_t  core_shadow;
+  mln_core_in_t   main_in;
+  logic           port_open;
+  logic           fetch_accept;
+  logic           data_accept;
+
+  logic           icache_core_ready;
+  mln_fetch_rsp_t icache_core_rsp;
+  mln_fetch_req_t core_icache_req;
+  logic           sb_core_ready;
+  mln_load_rsp_t  sb_core_load_rsp;
+  mln_data_req_t  core_sb_req;
+
+  assign core_main   = core_pair_i[ROLE_MAIN];
+  assign core_shadow = core_pair_i[ROLE_SHADOW];
+
+  // Both ports close in the cycle of a mismatch, before the fence lands
+  assign port_open   = ctrl_run && !cmp_block;
+
+  always_comb begin
+    main_in                 = '0;
+    main_in.rst_n           = ctrl_run;
+    main_in.fetch_ready     = icache_core_ready && port_open;
+    main_in.fetch_rsp       = icache_core_rsp;
+    main_in.fetch_rsp.valid = icache_core_rsp.valid && ctrl_run;
+    main_in.data_ready      = sb_core_ready && port_open;
+    main_in.load_rsp        = sb_core_load_rsp;
+    main_in.load_rsp.valid  = sb_core_load_rsp.valid && ctrl_run;
+  end
+
+  assign fetch_accept = core_main.fetch_req.valid && main_in.fetch_ready;
+  assign data_accept  = core_main.data_req.valid && main_in.data_ready;
+
+  always_comb begin
+    core_icache_req       = core_main.fetch_req;
+    core_icache_req.valid = core_main.fetch_req.valid && port_open;
+  end
+
+  always_comb begin
+    core_sb_req       = core_main.data_req;
+    core_sb_req.valid = data_accept;
+  end
+
+  // ==========================================================================
+  // Shadow input delay line
+  // ==========================================================================
+
+  // Reset value is every field zero, which holds the shadow core in reset
+  mln_core_in_t [SKEW_CYCLES-1:0] shadow_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_in_q <= '0;
+    end else begin
+      shadow_in_q[0] <= main_in;
+      for (int unsigned stage = 1; stage < SKEW_CYCLES; stage++) begin
+        shadow_in_q[stage] <= shadow_in_q[stage-1];
+      end
+    end
+  end
+
+  assign pair_core_o[ROLE_MAIN]   = main_in;
+  assign pair_core_o[ROLE_SHADOW] = shadow_in_q[SKEW_CYCLES-1];
+
+  // ==========================================================================
+  // Lockstep comparator
+  // ==========================================================================
+
+  logic        cmp_data_verified;
+  mln_retire_t cmp_retire;
+
+  // Compared fetches have no user without rollback
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        cmp_fetch_verified;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mln_lockstep_cmp u_lockstep_cmp (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .ctrl_cmp_run_i         (ctrl_run),
+    .ctrl_cmp_fence_i       (ctrl_fence),
+    .ctrl_cmp_clear_i       (ctrl_clear),
+    .core_cmp_main_i        (core_main),
+    .core_cmp_shadow_i      (core_shadow),
+    .pair_cmp_fetch_accept_i(fetch_accept),
+    .pair_cmp_data_accept_i (data_accept),
+    .cmp_mismatch_o         (cmp_mismatch),
+    .cmp_mask_o             (cmp_mask),
+    .cmp_block_o            (cmp_block),
+    .cmp_fetch_verified_o   (cmp_fetch_verified),
+    .cmp_data_verified_o    (cmp_data_verified),
+    .cmp_retire_o           (cmp_retire)
+  );
+
+  // ==========================================================================
+  // Commit queue
+  // ==========================================================================
+
+  mln_commit_queue u_commit_queue (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ctrl_cq_drop_i (ctrl_fence),
+    .ctrl_cq_clear_i(ctrl_clear),
+    .cmp_cq_record_i(cmp_retire),
+    .cq_commit_o    (pair_trace_o),
+    .cq_empty_o     (cq_empty)
+  );
+
+  // ==========================================================================
+  // Verified store buffer
+  // ==========================================================================
+
+  mln_rd_req_t sb_arb_rd_req;
+  mln_event_t  sb_fcu_event;
+
+  mln_store_buffer u_store_buffer (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .ctrl_sb_run_i     (ctrl_run),
+    .ctrl_sb_fence_i   (ctrl_fence),
+    .ctrl_sb_clear_i   (ctrl_clear),
+    .sb_ctrl_busy_o    (sb_ctrl_busy),
+    .core_sb_req_i     (core_sb_req),
+    .sb_core_ready_o   (sb_core_ready),
+    .sb_core_load_rsp_o(sb_core_load_rsp),
+    .cmp_sb_verify_i   (cmp_data_verified),
+    .cmp_sb_retire_i   (cmp_retire),
+    .sb_axi_wr_req_o   (pair_axi_wr_req_o),
+    .axi_sb_wr_ready_i (axi_pair_wr_ready_i),
+    .axi_sb_wr_rsp_i   (axi_pair_wr_rsp_i),
+    .sb_arb_rd_req_o   (sb_arb_rd_req),
+    .arb_sb_grant_i    (arb_pair_grant_i[RD_KIND_DEV]),
+    .axi_sb_rd_rsp_i   (axi_pair_rd_rsp_i),
+    .sb_fcu_event_o    (sb_fcu_event)
+  );
+
+  // ==========================================================================
+  // Instruction cache
+  // ==========================================================================
+
+  mln_rd_req_t [FILL_SLOTS-1:0] icache_arb_rd_req;
+  mln_event_t                   icache_fcu_fetch_event;
+  mln_event_t                   icache_fcu_fill_event;
+  mln_event_t                   icache_fcu_scrub_event;
+
+  // The scrubber port is idle until the scrubber is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         icache_scrub_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mln_icache #(
+    .PAIR_ID(PAIR_ID)
+  ) u_icache (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .ctrl_icache_run_i       (ctrl_run),
+    .ctrl_icache_block_i     (cmp_block),
+    .ctrl_icache_flush_i     (ctrl_fence),
+    .ctrl_icache_clear_i     (ctrl_clear),
+    .icache_ctrl_busy_o      (icache_ctrl_busy),
+    .cfg_i                   (cfg_i),
+    .core_icache_req_i       (core_icache_req),
+    .icache_core_ready_o     (icache_core_ready),
+    .icache_core_rsp_o       (icache_core_rsp),
+    .icache_arb_rd_req_o     (icache_arb_rd_req),
+    .arb_icache_grant_i      (arb_pair_grant_i[FILL_SLOTS-1:0]),
+    .axi_icache_rd_rsp_i     (axi_pair_rd_rsp_i),
+    .icache_arb_token_take_o (pair_arb_token_take_o),
+    .scrub_icache_req_i      ('0),
+    .icache_scrub_ack_o      (icache_scrub_ack),
+    .icache_fcu_fetch_event_o(icache_fcu_fetch_event),
+    .icache_fcu_fill_event_o (icache_fcu_fill_event),
+    .icache_fcu_scrub_event_o(icache_fcu_scrub_event)
+  );
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+
+  // Fill requests are cut outside RUN here as well, so a fenced pair asks
+  // for nothing whatever state the cache slots are in.
+  always_comb begin
+    for (int unsigned slot = 0; slot < FILL_SLOTS; slot++) begin
+      pair_arb_rd_req_o[slot]       = icache_arb_rd_req[slot];
+      pair_arb_rd_req_o[slot].valid = icache_arb_rd_req[slot].valid && ctrl_run;
+    end
+    pair_arb_rd_req_o[RD_KIND_DEV] = sb_arb_rd_req;
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  always_comb begin
+    pair_fcu_event_o                = '0;
+    pair_fcu_event_o[EVT_SRC_FETCH] = icache_fcu_fetch_event;
+    pair_fcu_event_o[EVT_SRC_FILL]  = icache_fcu_fill_event;
+    pair_fcu_event_o[EVT_SRC_STORE] = sb_fcu_event;
+    pair_fcu_event_o[EVT_SRC_CTRL]  = ctrl_fcu_event;
+    pair_fcu_event_o[EVT_SRC_SCRUB] = icache_fcu_scrub_event;
+  end
+
+endmodule

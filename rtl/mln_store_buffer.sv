@@ -1,0 +1,357 @@
+// ============================================================================
+// mln_store_buffer.sv : verified store buffer and device loads
+// ============================================================================
+
+module mln_store_buffer
+  import mln_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Only the device region is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input mln_cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pair control
+  input  logic ctrl_sb_run_i,
+  input  logic ctrl_sb_fence_i,
+  input  logic ctrl_sb_clear_i,
+  output logic sb_ctrl_busy_o,
+
+  // Main core data port, valid only in the cycle the request is accepted
+  input  mln_data_req_t core_sb_req_i,
+  output logic          sb_core_ready_o,
+  output mln_load_rsp_t sb_core_load_rsp_o,
+
+  // Comparator; of the records only PC, next PC and the flags are used
+  input logic        cmp_sb_verify_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input mln_retire_t cmp_sb_retire_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Store stream
+  output mln_wr_req_t sb_axi_wr_req_o,
+  input  logic        axi_sb_wr_ready_i,
+  input  mln_wr_rsp_t axi_sb_wr_rsp_i,
+
+  // Device load read; the beat is single, so its last flag is not needed
+  output mln_rd_req_t sb_arb_rd_req_o,
+  input  logic        arb_sb_grant_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  mln_rd_rsp_t axi_sb_rd_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Store and load errors
+  output mln_event_t sb_fcu_event_o
+);
+
+  // ==========================================================================
+  // Pointers
+  // ==========================================================================
+
+  // Entries stay in program order. From the head come the issued entries,
+  // then the verified ones from the issue pointer, then the uncompared ones
+  // from the verify pointer up to the tail.
+  localparam int unsigned SB_PTR_W = SB_IDX_W + 1;
+
+  mln_sb_entry_t [SB_DEPTH-1:0] entry_q;
+
+  logic          [SB_PTR_W-1:0] head_q;
+  logic          [SB_PTR_W-1:0] issue_q;
+  logic          [SB_PTR_W-1:0] verify_q;
+  logic          [SB_PTR_W-1:0] tail_q;
+  logic                         load_busy_q;
+
+  logic          [SB_IDX_W-1:0] head_idx;
+  logic          [SB_IDX_W-1:0] issue_idx;
+  logic          [SB_IDX_W-1:0] verify_idx;
+  logic          [SB_IDX_W-1:0] tail_idx;
+  logic          [SB_PTR_W-1:0] count;
+
+  assign head_idx   = head_q[SB_IDX_W-1:0];
+  assign issue_idx  = issue_q[SB_IDX_W-1:0];
+  assign verify_idx = verify_q[SB_IDX_W-1:0];
+  assign tail_idx   = tail_q[SB_IDX_W-1:0];
+  assign count      = tail_q - head_q;
+
+  // Each side reads only some fields of its entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  mln_sb_entry_t head_entry;
+  mln_sb_entry_t issue_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_entry  = entry_q[head_idx];
+  assign issue_entry = entry_q[issue_idx];
+
+  // ==========================================================================
+  // Handshakes of this cycle
+  // ==========================================================================
+
+  logic                allocate;
+  logic                verify;
+  logic                has_verified;
+  logic [SB_IDX_W-1:0] youngest_verified_idx;
+  logic                store_valid;
+  logic                store_issue;
+  logic                load_valid;
+  logic                load_issue;
+  logic                store_done;
+  logic                load_done;
+  logic                fence_load_drop;
+
+  assign allocate = core_sb_req_i.valid;
+  assign verify = cmp_sb_verify_i && (verify_q != tail_q);
+
+  assign has_verified = issue_q != verify_q;
+  assign youngest_verified_idx = verify_idx - 1'b1;
+
+  // Stores wait while a device load is out, so a store that a faulty core
+  // presents behind a load can neither pass it nor answer into its entry.
+  assign store_valid = has_verified && !issue_entry.load && !load_busy_q;
+  assign store_issue = store_valid && axi_sb_wr_ready_i;
+
+  assign load_valid = has_verified && issue_entry.load && (issue_q == head_q) && ctrl_sb_run_i;
+  assign load_issue = load_valid && arb_sb_grant_i;
+
+  assign store_done = axi_sb_wr_rsp_i.valid && (head_q != issue_q) && !head_entry.load;
+  assign load_done  = axi_sb_rd_rsp_i.valid && (axi_sb_rd_rsp_i.kind == AXI_KIND_W'(RD_KIND_DEV))
+      && load_busy_q;
+
+  // A load is always the youngest entry. One that is verified but has not
+  // left is dropped at the fence, because it may only leave in RUN.
+  assign fence_load_drop = has_verified && entry_q[youngest_verified_idx].load;
+
+  // ==========================================================================
+  // Entries and pointers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      issue_q     <= '0;
+      verify_q    <= '0;
+      tail_q      <= '0;
+      load_busy_q <= 1'b0;
+      entry_q     <= '0;
+    end else if (ctrl_sb_clear_i) begin
+      head_q      <= '0;
+      issue_q     <= '0;
+      verify_q    <= '0;
+      tail_q      <= '0;
+      load_busy_q <= 1'b0;
+      for (int unsigned i = 0; i < SB_DEPTH; i++) begin
+        entry_q[i].state <= SB_FREE;
+      end
+    end else begin
+      // Allocate
+      if (allocate) begin
+        entry_q[tail_idx].state <= SB_UNCOMPARED;
+        entry_q[tail_idx].load  <= core_sb_req_i.load;
+        entry_q[tail_idx].size  <= core_sb_req_i.size;
+        entry_q[tail_idx].addr  <= core_sb_req_i.addr;
+        entry_q[tail_idx].data  <= core_sb_req_i.wdata;
+        tail_q                  <= tail_q + 1'b1;
+      end
+
+      // Verify
+      if (verify) begin
+        entry_q[verify_idx].state <= SB_VERIFIED;
+        verify_q                  <= verify_q + 1'b1;
+      end
+
+      // Issue
+      if (store_issue || load_issue) begin
+        entry_q[issue_idx].state <= SB_ISSUED;
+        issue_q                  <= issue_q + 1'b1;
+      end
+
+      if (load_issue) begin
+        load_busy_q <= 1'b1;
+      end else if (load_done) begin
+        load_busy_q <= 1'b0;
+      end
+
+      // Free
+      if (store_done || load_done) begin
+        entry_q[head_idx].state <= SB_FREE;
+        head_q                  <= head_q + 1'b1;
+      end
+
+      // Fence
+      if (ctrl_sb_fence_i) begin
+        for (int unsigned i = 0; i < SB_DEPTH; i++) begin
+          if (entry_q[i].state == SB_UNCOMPARED) begin
+            entry_q[i].state <= SB_FREE;
+          end
+        end
+        if (fence_load_drop) begin
+          entry_q[youngest_verified_idx].state <= SB_FREE;
+          verify_q                             <= verify_q - 1'b1;
+          tail_q                               <= verify_q - 1'b1;
+        end else begin
+          tail_q <= verify_q;
+        end
+      end
+    end
+  end
+
+  assign sb_core_ready_o = count != SB_PTR_W'(SB_DEPTH);
+  assign sb_ctrl_busy_o  = count != '0;
+
+  // ==========================================================================
+  // Store stream
+  // ==========================================================================
+
+  always_comb begin
+    sb_axi_wr_req_o = '0;
+    sb_axi_wr_req_o.valid = store_valid;
+    sb_axi_wr_req_o.device =
+        in_device_region(issue_entry.addr, cfg_i.device_base, cfg_i.device_mask);
+    sb_axi_wr_req_o.size = issue_entry.size;
+    sb_axi_wr_req_o.addr = issue_entry.addr;
+    sb_axi_wr_req_o.data = issue_entry.data;
+  end
+
+  // ==========================================================================
+  // Device load
+  // ==========================================================================
+
+  always_comb begin
+    sb_arb_rd_req_o       = '0;
+    sb_arb_rd_req_o.valid = load_valid;
+    sb_arb_rd_req_o.cls   = RD_CLASS_DEVICE;
+    sb_arb_rd_req_o.size  = issue_entry.size;
+    sb_arb_rd_req_o.addr  = issue_entry.addr;
+  end
+
+  // Lane select, shift and zero extension of the returned beat
+  logic [XLEN-1:0] load_lane;
+  logic [XLEN-1:0] load_shifted;
+  logic [XLEN-1:0] load_data;
+  logic            load_error;
+
+  assign load_lane    = head_entry.addr[3] ? axi_sb_rd_rsp_i.data[AXI_DATA_W-1:XLEN]
+                                           : axi_sb_rd_rsp_i.data[XLEN-1:0];
+  assign load_shifted = load_lane >> {head_entry.addr[2:0], 3'b000};
+  assign load_error = axi_sb_rd_rsp_i.resp != AXI_RESP_OKAY;
+
+  always_comb begin
+    unique case (head_entry.size)
+      SIZE_1: load_data = {56'b0, load_shifted[7:0]};
+      SIZE_2: load_data = {48'b0, load_shifted[15:0]};
+      SIZE_4: load_data = {32'b0, load_shifted[31:0]};
+      SIZE_8: load_data = load_shifted;
+    endcase
+  end
+
+  mln_load_rsp_t load_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_rsp_q <= '0;
+    end else begin
+      load_rsp_q.valid <= load_done;
+      if (load_done) begin
+        load_rsp_q.error <= load_error;
+        load_rsp_q.data  <= load_data;
+      end
+    end
+  end
+
+  assign sb_core_load_rsp_o = load_rsp_q;
+
+  // ==========================================================================
+  // Replay slot
+  // ==========================================================================
+
+  // Kept for the rollback build, which answers a replayed device load from
+  // the slot. Here the pair clear always empties it before it could be used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  typedef struct packed {
+    logic              valid;
+    logic              pc_known;
+    logic [XLEN-1:0]   pc;
+    mln_size_e         size;
+    logic [ADDR_W-1:0] addr;
+    logic              error;
+    logic [XLEN-1:0]   data;
+  } mln_replay_slot_t;
+
+  mln_replay_slot_t            replay_q;
+  logic                        last_pc_known_q;
+  logic             [XLEN-1:0] last_next_pc_q;
+  logic                        commit_final;
+  logic                        replay_free;
+
+  assign commit_final = cmp_sb_retire_i.valid && cmp_sb_retire_i.last;
+  assign replay_free  = replay_q.valid && commit_final
+      && (!replay_q.pc_known || (cmp_sb_retire_i.pc == replay_q.pc));
+
+  // Next PC of the last compared instruction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_pc_known_q <= 1'b0;
+      last_next_pc_q  <= '0;
+    end else if (ctrl_sb_clear_i) begin
+      last_pc_known_q <= 1'b0;
+      last_next_pc_q  <= '0;
+    end else if (commit_final) begin
+      last_pc_known_q <= 1'b1;
+      last_next_pc_q  <= cmp_sb_retire_i.next_pc;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q <= '0;
+    end else if (ctrl_sb_clear_i) begin
+      replay_q <= '0;
+    end else begin
+      if (load_issue) begin
+        replay_q.valid    <= 1'b1;
+        replay_q.pc_known <= last_pc_known_q;
+        replay_q.pc       <= last_next_pc_q;
+        replay_q.size     <= issue_entry.size;
+        replay_q.addr     <= issue_entry.addr;
+        replay_q.error    <= 1'b0;
+        replay_q.data     <= '0;
+      end else if (replay_free) begin
+        replay_q.valid <= 1'b0;
+      end
+      if (load_done) begin
+        replay_q.error <= load_error;
+        replay_q.data  <= load_data;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  // A store error and a load beat never meet, because stores hold while a
+  // load is out.
+  mln_event_t event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= '0;
+      if (store_done && axi_sb_wr_rsp_i.resp[1]) begin
+        event_q.valid <= 1'b1;
+        event_q.kind  <= EVT_STORE_ERROR;
+        event_q.addr  <= head_entry.addr;
+      end else if (load_done && load_error) begin
+        event_q.valid <= 1'b1;
+        event_q.kind  <= EVT_LOAD_ERROR;
+        event_q.addr  <= head_entry.addr;
+      end
+    end
+  end
+
+  assign sb_fcu_event_o = event_q;
+
+endmodule

@@ -1,0 +1,201 @@
+// ============================================================================
+// mln_store_buffer_checker.sv : store buffer order and release rules
+// ============================================================================
+
+// The checker reads only the fields that each rule needs, and its properties
+// sample the reset synchronously through disable iff.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module mln_store_buffer_checker
+  import mln_pkg::*;
+(
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic                         ctrl_sb_run_i,
+  input logic                         ctrl_sb_fence_i,
+  input logic                         ctrl_sb_clear_i,
+  input mln_data_req_t                core_sb_req_i,
+  input logic                         sb_core_ready_o,
+  input logic                         cmp_sb_verify_i,
+  input mln_wr_req_t                  sb_axi_wr_req_o,
+  input logic                         axi_sb_wr_ready_i,
+  input mln_wr_rsp_t                  axi_sb_wr_rsp_i,
+  input mln_rd_req_t                  sb_arb_rd_req_o,
+  input logic                         arb_sb_grant_i,
+  input mln_sb_entry_t [SB_DEPTH-1:0] entry_q,
+  input logic          [  SB_IDX_W:0] head_q,
+  input logic          [  SB_IDX_W:0] issue_q,
+  input logic          [  SB_IDX_W:0] verify_q,
+  input logic          [  SB_IDX_W:0] tail_q,
+  input logic                         load_busy_q,
+  input logic                         store_done,
+  input logic                         load_done
+);
+
+  // Properties are laid out by hand
+  // verilog_format: off
+
+  // ==========================================================================
+  // Pointers and entry states
+  // ==========================================================================
+
+  logic [SB_IDX_W:0] issued;
+  logic [SB_IDX_W:0] through_verify;
+  logic [SB_IDX_W:0] count;
+
+  assign issued         = issue_q - head_q;
+  assign through_verify = verify_q - head_q;
+  assign count          = tail_q - head_q;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (count <= (SB_IDX_W + 1)'(SB_DEPTH)) && (through_verify <= count) && (issued <= through_verify))
+  else $error("store buffer pointers out of order or count above %0d", SB_DEPTH);
+
+  // Every entry's state follows from its place between the pointers
+  mln_sb_state_e expected_state[SB_DEPTH];
+
+  always_comb begin
+    for (int unsigned index = 0; index < SB_DEPTH; index++) begin
+      logic [SB_IDX_W:0] offset;
+      offset = {1'b0, 3'(SB_IDX_W'(index) - head_q[SB_IDX_W-1:0])};
+      if (offset >= count) begin
+        expected_state[index] = SB_FREE;
+      end else if (offset < issued) begin
+        expected_state[index] = SB_ISSUED;
+      end else if (offset < through_verify) begin
+        expected_state[index] = SB_VERIFIED;
+      end else begin
+        expected_state[index] = SB_UNCOMPARED;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < SB_DEPTH; index++) begin : g_entry
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q[index].state == expected_state[index])
+    else $error("entry %0d state disagrees with the pointers", index);
+
+    // Verified only by a verify pulse, and unchanged from then until freed
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (entry_q[index].state == SB_VERIFIED) && ($past(entry_q[index].state) != SB_VERIFIED)
+          |-> $past(cmp_sb_verify_i) && ($past(entry_q[index].state) == SB_UNCOMPARED))
+    else $error("entry %0d verified without a clean compare", index);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ($past(entry_q[index].state) inside {SB_VERIFIED, SB_ISSUED})
+          && (entry_q[index].state inside {SB_VERIFIED, SB_ISSUED})
+          |-> $stable(entry_q[index].load) && $stable(entry_q[index].size)
+              && $stable(entry_q[index].addr) && $stable(entry_q[index].data))
+    else $error("entry %0d changed after it was verified", index);
+
+    // A load is the youngest entry and leaves only from the head
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (entry_q[index].state != SB_FREE) && entry_q[index].load
+          |-> (3'(index - head_q[SB_IDX_W-1:0]) == 3'(count - 1'b1))
+              && ((entry_q[index].state != SB_ISSUED) || ((3'(index) == head_q[SB_IDX_W-1:0]) && load_busy_q)))
+    else $error("device load entry %0d out of place", index);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_busy_q == ((issued != '0) && entry_q[head_q[SB_IDX_W-1:0]].load))
+  else $error("device load flag disagrees with the issued entries");
+
+  // ==========================================================================
+  // Release
+  // ==========================================================================
+
+  logic [SB_IDX_W-1:0] issue_idx;
+
+  assign issue_idx = issue_q[SB_IDX_W-1:0];
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_axi_wr_req_o.valid |-> (entry_q[issue_idx].state == SB_VERIFIED) && !entry_q[issue_idx].load)
+  else $error("unverified store offered on the write port");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_axi_wr_req_o.valid && !axi_sb_wr_ready_i |=> sb_axi_wr_req_o.valid && $stable(sb_axi_wr_req_o))
+  else $error("store withdrawn or changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_arb_rd_req_o.valid |-> ctrl_sb_run_i && (issue_q == head_q)
+        && (entry_q[issue_idx].state == SB_VERIFIED) && entry_q[issue_idx].load)
+  else $error("device load requested outside RUN, unverified or ahead of a store");
+
+  // Store order: each store leaves with a younger allocation number than the
+  // store before it. Numbers wrap at 256, so only the forward distance counts.
+  logic [7:0] alloc_number_q;
+  logic [7:0] entry_number_q [SB_DEPTH];
+  logic [7:0] last_issued_q;
+  logic       issued_any_q;
+  logic [7:0] issue_number;
+
+  assign issue_number = entry_number_q[issue_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_number_q <= '0;
+      last_issued_q  <= '0;
+      issued_any_q   <= 1'b0;
+    end else if (ctrl_sb_clear_i) begin
+      issued_any_q <= 1'b0;
+    end else begin
+      if (core_sb_req_i.valid) begin
+        alloc_number_q                            <= alloc_number_q + 1'b1;
+        entry_number_q[tail_q[SB_IDX_W-1:0]] <= alloc_number_q;
+      end
+      if (sb_axi_wr_req_o.valid && axi_sb_wr_ready_i) begin
+        last_issued_q <= issue_number;
+        issued_any_q  <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_axi_wr_req_o.valid && issued_any_q |-> (8'(issue_number - last_issued_q) != '0)
+        && !(8'(issue_number - last_issued_q) >= 8'd128))
+  else $error("store issued out of program order");
+
+  // ==========================================================================
+  // Inputs
+  // ==========================================================================
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_sb_req_i.valid |-> sb_core_ready_o)
+  else $error("entry allocated while the buffer is full");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(ctrl_sb_fence_i && (cmp_sb_verify_i || core_sb_req_i.valid)))
+  else $error("verify or allocation in the fence cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_sb_clear_i |-> (count == '0))
+  else $error("pair clear with stores still in the buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_sb_wr_rsp_i.valid |-> store_done)
+  else $error("write response with no store outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(store_done && load_done))
+  else $error("write response and device load beat in one cycle");
+
+  // A core presents no data request while its device load is unanswered, so
+  // a load is always the youngest entry.
+  logic load_held;
+
+  always_comb begin
+    load_held = 1'b0;
+    for (int unsigned index = 0; index < SB_DEPTH; index++) begin
+      if ((entry_q[index].state != SB_FREE) && entry_q[index].load) begin
+        load_held = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_sb_req_i.valid |-> !load_held)
+  else $error("data request accepted behind a device load");
+
+  // verilog_format: on
+
+endmodule
