@@ -30,9 +30,17 @@ tools-check:
 # Lint: Verilator -Wall and slang on the shipped build
 # ----------------------------------------------------------------------------
 
+# slang waivers:
+#   unused-package-parameter  package constants serve the rollback build and software
+#   unused-subroutine         RAM backdoor tasks are called only by testbenches
+#   unused-but-set-variable   observation points read only by bound checkers
+#   unused-port               PPROT is accepted and ignored by the specification
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-subroutine \
+                 -Wno-unused-but-set-variable -Wno-unused-port
+
 lint: tools-check
-	verilator --lint-only -Wall -Wno-MULTITOP --top-module $(TOP) -f $(RTL_F) rtl/lint_waivers.vlt
-	slang --top $(TOP) -Weverything --error-limit 0 -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint_waivers.vlt
+	slang --top $(TOP) -Weverything -Werror $(SLANG_WAIVERS) --error-limit 0 -f $(RTL_F)
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

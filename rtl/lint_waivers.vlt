@@ -11,3 +11,9 @@ lint_off -rule UNUSEDPARAM -file "*/mln_secded_pkg.sv"
 
 // Address helpers of the package; each unit uses only some of them
 lint_off -rule UNUSEDSIGNAL -file "*/mln_pkg.sv"
+
+// The configuration bundle carries every unit's fields; each unit reads its own
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'cfg_i'*"
+
+// Fill slots count beats, so the R last flag is not needed by the cache
+lint_off -rule UNUSEDSIGNAL -file "*/mln_icache.sv" -match "*'axi_icache_rd_rsp_i'*"

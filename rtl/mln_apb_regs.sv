@@ -240,7 +240,7 @@ module mln_apb_regs
     status_word.irq_fatal       = fcu_regs_irq_fatal_i[pair_sel];
 
     record_status_word       = '0;
-    record_status_word.count = 3'(fcu_regs_count_i[pair_sel]);
+    record_status_word.count = fcu_regs_count_i[pair_sel];
     record_status_word.lost  = fcu_regs_lost_i[pair_sel];
 
     record_w0_word          = '0;

@@ -80,7 +80,7 @@ module mln_fcu_records
   always_comb begin
     push_total = '0;
     for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
-      push[s]      = event_valid[s] && (COUNT_W'(event_rank[s]) < space);
+      push[s]      = event_valid[s] && (event_rank[s] < space);
       push_slot[s] = tail + PTR_W'(event_rank[s]);
       push_total   = push_total + EVT_COUNT_W'(push[s]);
     end
@@ -117,7 +117,7 @@ module mln_fcu_records
   end
 
   assign head_d   = head_q + PTR_W'(pop_en);
-  assign count_d  = count_q - COUNT_W'(pop_en) + COUNT_W'(push_total);
+  assign count_d  = count_q - COUNT_W'(pop_en) + push_total;
   assign queue_en = pop_en || (push != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

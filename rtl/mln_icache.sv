@@ -96,6 +96,8 @@ module mln_icache
   logic                                                       pipe_probe;
   logic                    [     LINE_W-1:0]                  pipe_probe_line;
   mln_event_t                                                 pipe_event;
+  // Observation points read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                       pipe_f2_lookup;
   logic                                                       pipe_f2_fetch;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f2_match;
@@ -105,6 +107,7 @@ module mln_icache
   logic                                                       pipe_f3_hit;
   logic                    [ ECC_CODE_W-1:0]                  pipe_f3_code;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f3_parity;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Replay queue
   logic                    [TRACK_IDX_W-1:0]                  replay_tail_idx;
@@ -112,14 +115,18 @@ module mln_icache
   logic                                                       replay_issue_valid;
   logic                    [TRACK_IDX_W-1:0]                  replay_issue_idx;
   logic                    [     ADDR_W-1:0]                  replay_issue_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                    [TRACK_IDX_W-1:0]                  replay_head_idx;
   mln_icache_entry_t                                          replay_head_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       fwd_valid;
   logic                                                       fwd_error;
   logic                    [       XLEN-1:0]                  fwd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
   mln_icache_wait_e                                           replay_wait;
   logic                    [TRACK_PTR_W-1:0]                  replay_count;
   logic                    [TRACK_PTR_W-1:0]                  replay_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill slots
   logic                                                       beat_fill;
@@ -134,7 +141,9 @@ module mln_icache
   logic                    [ FILL_SLOTS-1:0][ BEAT_CNT_W-1:0] slot_beat_count;
   mln_icache_row_write_t   [ FILL_SLOTS-1:0]                  slot_row_write;
   logic                    [ FILL_SLOTS-1:0]                  slot_error_first;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                    [ FILL_SLOTS-1:0]                  slot_row_overrun;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    [ FILL_SLOTS-1:0]                  slot_busy;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
 

@@ -97,7 +97,6 @@ module mln_icache_pipe
 
   for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_compare
     logic                                 tag_parity;
-    logic [ROW_WORDS-1:0][ECC_CODE_W-1:0] row_words;
 
     mln_tag_parity u_tag_parity (
         .tag_i   (tag_rdata_i[w][TAG_W-1:0]),
@@ -106,8 +105,7 @@ module mln_icache_pipe
 
     assign f2_parity[w] = f2_valid_i[w] && (tag_parity ^ tag_rdata_i[w][TAG_W]);
     assign f2_match[w]  = f2_valid_i[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
-    assign row_words    = data_rdata_i[w];
-    assign f2_word[w]   = row_words[f2_addr_q[WORD_OFFSET+:WORD_SEL_W]];
+    assign f2_word[w]   = data_rdata_i[w][ECC_CODE_W*32'(f2_addr_q[WORD_OFFSET+:WORD_SEL_W])+:ECC_CODE_W];
   end
 
   always_comb begin
@@ -161,7 +159,10 @@ module mln_icache_pipe
     if (f2_op_q == OP_FETCH) f3_code_q <= f2_code;
   end
 
+  // The cache never corrects in place, so the corrected word is not used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [       XLEN-1:0] f3_data_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ECC_CHECK_W-1:0] f3_syndrome;
   logic                   f3_single;
   logic                   f3_double;

@@ -104,21 +104,21 @@ module mln_ram_sp #(
   // ==========================================================================
 
   task automatic backdoor_flip(input int row, input int position);
-    if (row < 0 || row >= DEPTH || position < 0 || position >= WIDTH) begin
+    if (row < 0 || row >= int'(DEPTH) || position < 0 || position >= int'(WIDTH)) begin
       $fatal(1, "backdoor_flip(%0d, %0d) outside %0d x %0d", row, position, DEPTH, WIDTH);
     end
     mem[row][position] = ~mem[row][position];
   endtask
 
   task automatic backdoor_write(input int row, input logic [WIDTH-1:0] value);
-    if (row < 0 || row >= DEPTH) begin
+    if (row < 0 || row >= int'(DEPTH)) begin
       $fatal(1, "backdoor_write(%0d) outside %0d rows", row, DEPTH);
     end
     mem[row] = value;
   endtask
 
   function automatic logic [WIDTH-1:0] backdoor_read(input int row);
-    if (row < 0 || row >= DEPTH) begin
+    if (row < 0 || row >= int'(DEPTH)) begin
       $fatal(1, "backdoor_read(%0d) outside %0d rows", row, DEPTH);
     end
     return mem[row];
