@@ -18,3 +18,4 @@ PNR_EXE                ?= laypnr
 EQ_BIN                 ?= eqcheck
 
 TOOL_CHECK              = $(SIM_BIN) $(SYN_BIN)
+include tools/synth.mk

@@ -1,0 +1,139 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis at the ASAP7 slow corner
+# ============================================================================
+
+# Arguments
+if {[llength $argv] != 4} {
+  puts stderr "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR"
+  exit 2
+}
+lassign $argv top file_list sdc_file out_dir
+
+if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
+  puts stderr "FLOW_HOME is not set"
+  exit 2
+}
+
+set threads 4
+if {[info exists env(SYN_THREADS)] && $env(SYN_THREADS) ne ""} {
+  set threads $env(SYN_THREADS)
+}
+set_thread_count $threads
+
+set netlist     $out_dir/$top.v
+set area_rpt    $out_dir/$top.area.rpt
+set timing_rpt  $out_dir/$top.timing.rpt
+
+# ============================================================================
+# Libraries
+# ============================================================================
+
+set platform $env(FLOW_HOME)/platforms/asap7
+set lib_dir  $platform/lib/NLDM
+set lef_dir  $platform/lef
+
+# WC_NLDM set of the platform, RVT
+set cell_libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz     \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz     \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib       \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+]
+
+set macros {fakeram7_256x256 fakeram7_256x32 fakeram7_64x28 fakeregfile_64x64}
+
+# DONT_USE_CELLS of the platform
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# The macro libraries are in nanoseconds and the cell libraries in
+# picoseconds. The first library read sets the unit, so macros come last.
+foreach lib $cell_libs {
+  read_liberty $lib
+}
+foreach macro $macros {
+  read_liberty $lib_dir/$macro.lib
+}
+set_dont_use $dont_use
+
+# Layout estimate
+read_lef $lef_dir/asap7_tech_1x_201209.lef
+read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro $macros {
+  read_lef $lef_dir/$macro.lef
+}
+
+# Buffer trees are built here instead of being left to placement, so the
+# timing report holds for the netlist as written.
+set_layout_estimate -figures {hand_over 0}
+
+# ============================================================================
+# Design
+# ============================================================================
+
+set sources {}
+set list_channel [open $file_list r]
+foreach line [split [read $list_channel] \n] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $list_channel
+
+read_rtl -top $top -define MLN_ASAP7_MACROS $sources
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+read_sdc $sdc_file
+
+# ============================================================================
+# Build
+# ============================================================================
+
+synthesize
+write_netlist $netlist
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+proc section {file title} {
+  set channel [open $file a]
+  puts $channel ""
+  puts $channel "# [string repeat = 76]"
+  puts $channel "# $title"
+  puts $channel "# [string repeat = 76]"
+  close $channel
+}
+
+proc note {file text} {
+  set channel [open $file a]
+  puts $channel $text
+  close $channel
+}
+
+# Area and cells
+file delete -force $area_rpt
+section $area_rpt "Results"
+report_results >> $area_rpt
+section $area_rpt "Cells"
+report_cell_usage >> $area_rpt
+section $area_rpt "Memories"
+report_memories >> $area_rpt
+section $area_rpt "Design rules"
+report_check_types >> $area_rpt
+
+# Timing, slow corner
+file delete -force $timing_rpt
+section $timing_rpt "Setup summary (SS corner, 0.63 V, 100 C)"
+report_worst_slack -max -digits 1 >> $timing_rpt
+report_tns -max -digits 1 >> $timing_rpt
+section $timing_rpt "Setup paths"
+report_checks -path_count 20 -digits 1 >> $timing_rpt
+section $timing_rpt "Setup endpoints"
+report_checks -path_count 500 -format end -digits 1 >> $timing_rpt
+section $timing_rpt "Layout estimate"
+report_estimate -path_count 4 >> $timing_rpt
+section $timing_rpt "Hold"
+note $timing_rpt "not run: synthesis does not time hold; it is timed at the BC corner after clock tree synthesis"
