@@ -2,6 +2,8 @@
 # Makefile : lint, test, elaboration, proofs and models
 # ============================================================================
 
+.DEFAULT_GOAL := all
+
 BUILD   ?= build
 TOP     := mln_dcls_top
 RTL_F   := rtl/mln_dcls_top.f
