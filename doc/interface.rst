@@ -351,6 +351,7 @@ only in these cases:
   tag write, the probe of a next-line prefetch, a forced scrubber read, or the
   replay of waiting fetches),
 * the fetch pipeline or its replay queue has no room,
+* an older fetch waits for a fill or for a free fill slot,
 * a mismatch has latched (section 6.1).
 
 4.2  Misses and fills
@@ -384,6 +385,11 @@ when another way hits, and raises ``EVT_TAG_PARITY``. The fetch is replayed and
 misses. That miss is an error refetch, which takes one token and has the read
 class of an error refetch (section 7). The fetch is answered from the refetch.
 Other lines of the set are fetched again by ordinary demand misses.
+
+Two cases start no refetch. When the fetched line is already being filled,
+the replayed fetch waits for that fill, which brings a fresh copy, so no token
+is taken. When the line lies in the device region, the fetch is answered as in
+section 4.6.
 
 Invalid ways are not checked, because their tags are not used and are
 rewritten by the next fill of the way. After a reset the tag arrays hold
