@@ -1,0 +1,700 @@
+// ============================================================================
+// mln_tb_pkg.sv : top testbench types, programs and memory image
+// ============================================================================
+
+package mln_tb_pkg;
+  import mln_pkg::*;
+
+  // ==========================================================================
+  // Check failures
+  // ==========================================================================
+
+  int unsigned error_count;
+
+  // Every check failure goes through here, so the test can tell PASS
+  function automatic void fail(string message);
+    error_count++;
+    $error("%s", message);
+  endfunction
+
+  function automatic bit read_line(int fd, output string line);
+    return $fgets(line, fd) > 0;
+  endfunction
+
+  // ==========================================================================
+  // Commit records
+  // ==========================================================================
+
+  typedef enum int {
+    RD_NONE = 0,
+    RD_X    = 1,
+    RD_F    = 2
+  } mln_tb_rd_e;
+
+  typedef enum int {
+    MEM_NONE       = 0,
+    MEM_LOAD       = 1,
+    MEM_STORE      = 2,
+    MEM_LOAD_BLIND = 3
+  } mln_tb_mem_e;
+
+  typedef struct {
+    bit [63:0]   pc;
+    bit [31:0]   insn;
+    bit [63:0]   next_pc;
+    mln_tb_rd_e  rd_file;
+    int unsigned rd_index;
+    bit [63:0]   rd_value;
+    mln_tb_mem_e mem;
+    bit [39:0]   mem_addr;
+    int unsigned mem_size;
+    bit [63:0]   mem_data;
+  } mln_tb_commit_t;
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+
+  // Own generator, so that every simulator draws the same sequence
+  class mln_tb_rng;
+    bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == '0) state = 64'h1;
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[47:16];
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Program: one commit log
+  // ==========================================================================
+
+  class mln_tb_program;
+    string          name;
+    mln_tb_commit_t records     [$];
+    int unsigned    store_count;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function bit load(string path);
+      int             fd;
+      string          line;
+      mln_tb_commit_t rec;
+      int unsigned    rd_file;
+      int unsigned    mem;
+      int             fields;
+
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open commit log %s", path));
+        return 0;
+      end
+      records.delete();
+      store_count = 0;
+      while (read_line(
+          fd, line
+      )) begin
+        if (line.len() < 2 || line[0] == "#") continue;
+        fields = $sscanf(
+            line,
+            "%h %h %h %h %h %h %h %h %h %h",
+            rec.pc,
+            rec.insn,
+            rec.next_pc,
+            rd_file,
+            rec.rd_index,
+            rec.rd_value,
+            mem,
+            rec.mem_addr,
+            rec.mem_size,
+            rec.mem_data
+        );
+        if (fields != 10) begin
+          fail($sformatf("%s: bad commit line %0d: %s", path, records.size() + 1, line));
+          $fclose(fd);
+          return 0;
+        end
+        rec.rd_file = mln_tb_rd_e'(rd_file);
+        rec.mem     = mln_tb_mem_e'(mem);
+        if (rec.mem == MEM_STORE) store_count++;
+        records.push_back(rec);
+      end
+      $fclose(fd);
+      if (records.size() == 0) begin
+        fail($sformatf("commit log %s is empty", path));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function int unsigned size();
+      return records.size();
+    endfunction
+
+    function bit is_store(int unsigned index);
+      return records[index].mem == MEM_STORE;
+    endfunction
+
+    function bit is_device_load(int unsigned index, bit [ADDR_W-1:0] base, bit [ADDR_W-1:0] mask);
+      return (records[index].mem == MEM_LOAD || records[index].mem == MEM_LOAD_BLIND) &&
+             in_device_region(records[index].mem_addr, base, mask);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Memory image of the L2
+  // ==========================================================================
+
+  class mln_tb_memory;
+    bit [63:0] image[bit [36:0]];
+    bit [63:0] words[bit [36:0]];
+
+    // Hex file of 64-bit little-endian words with word addresses
+    function bit load_hex(string path);
+      int           fd;
+      string        line;
+      bit    [63:0] value;
+      bit    [63:0] address;
+      int           start;
+
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open image %s", path));
+        return 0;
+      end
+      address = '0;
+      while (read_line(
+          fd, line
+      )) begin
+        if (line.len() == 0) continue;
+        if (line[0] == "@") begin
+          void'($sscanf(line, "@%h", address));
+          continue;
+        end
+        // Word by word, as the count $sscanf returns at the end of a line
+        // differs between simulators
+        start = 0;
+        for (int i = 0; i <= line.len(); i++) begin
+          if (i == line.len() || line[i] inside {" ", "\t", "\n", "\r"}) begin
+            if (i > start && $sscanf(line.substr(start, i - 1), "%h", value) == 1) begin
+              image[address[36:0]] = value;
+              words[address[36:0]] = value;
+              address++;
+            end
+            start = i + 1;
+          end
+        end
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    // Back to the loaded image, as after a reset of the L2
+    function void reload();
+      words = image;
+    endfunction
+
+    function bit [63:0] read_image(bit [ADDR_W-1:0] addr);
+      if (image.exists(addr[39:3])) return image[addr[39:3]];
+      return '0;
+    endfunction
+
+    function bit [63:0] read64(bit [ADDR_W-1:0] addr);
+      if (words.exists(addr[39:3])) return words[addr[39:3]];
+      return '0;
+    endfunction
+
+    function bit [127:0] read128(bit [ADDR_W-1:0] addr);
+      bit [ADDR_W-1:0] base;
+      base = {addr[39:4], 4'h0};
+      return {read64(base + 8), read64(base)};
+    endfunction
+
+    function void write128(bit [ADDR_W-1:0] addr, bit [127:0] data, bit [15:0] strb);
+      bit [ADDR_W-1:0] base;
+      bit [      63:0] word;
+      base = {addr[39:4], 4'h0};
+      for (int half = 0; half < 2; half++) begin
+        word = read64(base + 8 * half);
+        for (int b = 0; b < 8; b++) begin
+          if (strb[8*half+b]) word[8*b+:8] = data[64*half+8*b+:8];
+        end
+        words[37'((base+ADDR_W'(8*half))>>3)] = word;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Shadow fault hooks
+  // ==========================================================================
+
+  typedef enum int {
+    FAULT_FETCH_ADDR,
+    FAULT_DATA_ADDR,
+    FAULT_DATA_WDATA,
+    FAULT_RETIRE_PC,
+    FAULT_RETIRE_NEXT_PC,
+    FAULT_RETIRE_VALUE,
+    FAULT_RETIRE_DROP
+  } mln_tb_fault_e;
+
+  typedef struct {
+    bit              armed;
+    mln_tb_fault_e   field;
+    bit              on_record;
+    longint unsigned cycle;
+    int unsigned     record;
+    bit [63:0]       mask;
+    bit              fired;
+  } mln_tb_fault_t;
+
+  function automatic mln_tb_fault_t fault_on_record(mln_tb_fault_e field, int unsigned record,
+                                                    bit [63:0] mask);
+    mln_tb_fault_t fault;
+    fault.armed     = 1'b1;
+    fault.field     = field;
+    fault.on_record = 1'b1;
+    fault.cycle     = 0;
+    fault.record    = record;
+    fault.mask      = mask;
+    fault.fired     = 1'b0;
+    return fault;
+  endfunction
+
+  function automatic mln_tb_fault_t fault_in_cycle(mln_tb_fault_e field, longint unsigned when,
+                                                   bit [63:0] mask);
+    mln_tb_fault_t fault;
+    fault           = fault_on_record(field, 0, mask);
+    fault.on_record = 1'b0;
+    fault.cycle     = when;
+    return fault;
+  endfunction
+
+  // ==========================================================================
+  // AXI transactions seen by the L2
+  // ==========================================================================
+
+  typedef struct {
+    longint unsigned cycle;
+    mln_axi_ax_t     ar;
+  } mln_tb_read_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    mln_axi_ax_t     aw;
+    bit [127:0]      data;
+    bit [15:0]       strb;
+  } mln_tb_write_t;
+
+  // Error response for transfers matching id and address under their masks;
+  // count 0 keeps the rule for every match
+  typedef struct {
+    bit [AXI_ID_W-1:0] id;
+    bit [AXI_ID_W-1:0] id_mask;
+    bit [ADDR_W-1:0]   addr;
+    bit [ADDR_W-1:0]   addr_mask;
+    int unsigned       beat;
+    bit [1:0]          resp;
+    int unsigned       count;
+  } mln_tb_error_rule_t;
+
+  typedef class mln_tb_pair_ref;
+
+  // ==========================================================================
+  // Shared testbench state
+  // ==========================================================================
+
+  // verilog_format: off
+  mln_tb_memory       memory;
+  mln_tb_program      pair_program[NUM_PAIRS];
+  bit [63:0]          core_seed[NUM_PAIRS];
+  int unsigned        core_gap_percent;
+  longint unsigned    cycle;
+
+  // Reference copy of the device region registers
+  bit [ADDR_W-1:0]    device_base        = DEVICE_BASE_RESET;
+  bit [ADDR_W-1:0]    device_mask        = DEVICE_MASK_RESET;
+
+  mln_tb_pair_ref     pair_ref[NUM_PAIRS];
+  longint unsigned    last_trace_cycle;
+  bit                 fatal_ok[NUM_PAIRS];
+
+  // Core model state for the tests
+  int unsigned        core_retired[NUM_PAIRS][NUM_ROLES];
+  bit                 core_finished[NUM_PAIRS][NUM_ROLES];
+  bit                 core_stopped[NUM_PAIRS][NUM_ROLES];
+  bit [ADDR_W-1:0]    core_fetch_addr[NUM_PAIRS];
+  bit                 fetch_error_ok[NUM_PAIRS];
+  bit                 load_error_ok[NUM_PAIRS];
+  mln_tb_fault_t      shadow_fault[NUM_PAIRS];
+
+  // L2 settings and transaction logs
+  int unsigned        l2_read_latency    = 20;
+  int unsigned        l2_ar_ready_pct    = 100;
+  int unsigned        l2_aw_ready_pct    = 100;
+  int unsigned        l2_w_ready_pct     = 100;
+  int unsigned        l2_r_gap_pct       = 0;
+  int unsigned        l2_b_gap_pct       = 0;
+  int unsigned        l2_b_delay_max     = 4;
+  int unsigned        l2_read_error_pct  = 0;
+  int unsigned        l2_write_error_pct = 0;
+  bit [63:0]          l2_seed;
+  mln_tb_error_rule_t l2_read_errors[$];
+  mln_tb_error_rule_t l2_write_errors[$];
+  mln_tb_read_t       l2_read_log[$];
+  mln_tb_write_t      l2_write_log[$];
+  // verilog_format: on
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic bit [15:0] strobe_of(bit [ADDR_W-1:0] addr, int unsigned size);
+    bit [15:0] ones;
+    ones = 16'((32'd1 << size) - 1);
+    return ones << addr[3:0];
+  endfunction
+
+  function automatic bit [2:0] axi_size_of(int unsigned size);
+    case (size)
+      1:       return 3'd0;
+      2:       return 3'd1;
+      4:       return 3'd2;
+      default: return 3'd3;
+    endcase
+  endfunction
+
+  function automatic mln_size_e size_code_of(int unsigned size);
+    case (size)
+      1:       return SIZE_1;
+      2:       return SIZE_2;
+      4:       return SIZE_4;
+      default: return SIZE_8;
+    endcase
+  endfunction
+
+  function automatic bit [63:0] size_mask(int unsigned size);
+    return (size >= 8) ? '1 : ((64'd1 << (8 * size)) - 1);
+  endfunction
+
+  // Retire record of one logged instruction, as the core presents it
+  function automatic mln_retire_t retire_of(mln_tb_commit_t rec);
+    mln_retire_t retire;
+    retire          = '0;
+    retire.valid    = 1'b1;
+    retire.last     = 1'b1;
+    retire.pc       = rec.pc;
+    retire.next_pc  = rec.next_pc;
+    retire.rd_valid = rec.rd_file != RD_NONE;
+    retire.rd_file  = (rec.rd_file == RD_F) ? REG_FILE_F : REG_FILE_X;
+    retire.rd_index = retire.rd_valid ? 5'(rec.rd_index) : '0;
+    retire.rd_value = retire.rd_valid ? rec.rd_value : '0;
+    return retire;
+  endfunction
+
+  // Store data sits in the byte lanes of addr[2:0]
+  function automatic bit [63:0] store_lanes(mln_tb_commit_t rec);
+    return (rec.mem_data & size_mask(rec.mem_size)) << (8 * rec.mem_addr[2:0]);
+  endfunction
+
+  function automatic mln_data_req_t data_req_of(mln_tb_commit_t rec);
+    mln_data_req_t request;
+    request       = '0;
+    request.valid = 1'b1;
+    request.load  = rec.mem != MEM_STORE;
+    request.size  = size_code_of(rec.mem_size);
+    request.addr  = rec.mem_addr;
+    if (!request.load) request.wdata = store_lanes(rec);
+    return request;
+  endfunction
+
+  // ==========================================================================
+  // Reference model of one pair
+  // ==========================================================================
+
+  // Expected streams of one run of a program: the verified retire records,
+  // the store writes and the device reads, all in program order.
+  class mln_tb_pair_ref;
+    int unsigned   pair;
+    mln_tb_program program_h;
+    bit            running;
+    int unsigned   trace_index;
+    int unsigned   store_list       [$];
+    int unsigned   load_list        [$];
+    int unsigned   stores_written;
+    int unsigned   loads_read;
+    int unsigned   store_records;
+    int unsigned   load_records;
+    int unsigned   releases;
+    bit            fetched_lines[bit     [ADDR_W-7:0]];
+
+    function new(int unsigned pair);
+      this.pair = pair;
+    endfunction
+
+    function void start_run(mln_tb_program program_h, int unsigned start, bit [ADDR_W-1:0] base,
+                            bit [ADDR_W-1:0] mask);
+      this.program_h = program_h;
+      running        = program_h != null;
+      trace_index    = start;
+      stores_written = 0;
+      loads_read     = 0;
+      store_records  = 0;
+      load_records   = 0;
+      store_list.delete();
+      load_list.delete();
+      if (!running) return;
+      for (int unsigned i = start; i < program_h.size(); i++) begin
+        if (program_h.is_store(i)) store_list.push_back(i);
+        if (program_h.is_device_load(i, base, mask)) load_list.push_back(i);
+      end
+    endfunction
+
+    // Block reset: the run is cut off and nothing is owed
+    function void abandon();
+      running = 1'b0;
+    endfunction
+
+    function void check_trace(mln_retire_t trace);
+      mln_retire_t expected;
+      if (!running) begin
+        fail($sformatf("pair %0d: retire record %h with no program running", pair, trace.pc));
+        return;
+      end
+      if (trace_index >= program_h.size()) begin
+        fail($sformatf(
+             "pair %0d: retire record beyond the end of %s, pc %h", pair, program_h.name, trace.pc
+             ));
+        return;
+      end
+      expected = retire_of(program_h.records[trace_index]);
+      if (trace !== expected) begin
+        fail($sformatf(
+             "pair %0d %s record %0d: got pc %h next %h rd %b/%0d/%0d=%h last %b csr %b, expected pc %h next %h rd %b/%0d/%0d=%h",
+             pair,
+             program_h.name,
+             trace_index,
+             trace.pc,
+             trace.next_pc,
+             trace.rd_valid,
+             trace.rd_file,
+             trace.rd_index,
+             trace.rd_value,
+             trace.last,
+             trace.csr_valid,
+             expected.pc,
+             expected.next_pc,
+             expected.rd_valid,
+             expected.rd_file,
+             expected.rd_index,
+             expected.rd_value
+             ));
+      end
+      if (program_h.is_store(trace_index)) store_records++;
+      if (load_records < load_list.size() && load_list[load_records] == trace_index) load_records++;
+      trace_index++;
+    endfunction
+
+    function void check_write(mln_tb_write_t write);
+      mln_tb_commit_t                rec;
+      bit             [  ADDR_W-1:0] addr;
+      bit             [        63:0] lanes;
+      bit             [       127:0] data;
+      bit             [        15:0] strb;
+      bit             [         2:0] size;
+      bit             [         3:0] cache;
+      bit             [AXI_ID_W-1:0] id;
+      addr = write.aw.addr;
+      if (!running || stores_written >= store_list.size()) begin
+        fail($sformatf("pair %0d: unexpected store to %h data %h", pair, addr, write.data));
+        return;
+      end
+      rec = program_h.records[store_list[stores_written]];
+      lanes = store_lanes(rec);
+      data = {lanes, lanes};
+      strb = strobe_of(rec.mem_addr, rec.mem_size);
+      size = axi_size_of(rec.mem_size);
+      cache = in_device_region(addr, device_base, device_mask) ? AXI_CACHE_DEVICE :
+          AXI_CACHE_NORMAL;
+      id = {PAIR_W'(pair), AXI_KIND_W'(WR_KIND_STORE)};
+      if (addr !== rec.mem_addr || write.aw.size !== size || write.strb !== strb ||
+          write.data !== data) begin
+        fail($sformatf(
+             "pair %0d %s store %0d (pc %h): AW %h size %0d strb %h data %h, expected %h %0d %h %h",
+             pair,
+             program_h.name,
+             stores_written,
+             rec.pc,
+             addr,
+             write.aw.size,
+             write.strb,
+             write.data,
+             rec.mem_addr,
+             size,
+             strb,
+             data
+             ));
+      end
+      if (write.aw.len != 0 || write.aw.burst != AXI_BURST_INCR || write.aw.prot != 3'b000 ||
+          write.aw.id != id || write.aw.cache != cache) begin
+        fail($sformatf(
+             "pair %0d: store to %h with id %h len %0d burst %0d cache %b prot %b",
+             pair,
+             addr,
+             write.aw.id,
+             write.aw.len,
+             write.aw.burst,
+             write.aw.cache,
+             write.aw.prot
+             ));
+      end
+      stores_written++;
+    endfunction
+
+    function void check_device_read(mln_axi_ax_t ar);
+      mln_tb_commit_t       rec;
+      bit             [2:0] size;
+      if (!running || loads_read >= load_list.size()) begin
+        fail($sformatf("pair %0d: unexpected device read of %h", pair, ar.addr));
+        return;
+      end
+      rec  = program_h.records[load_list[loads_read]];
+      size = axi_size_of(rec.mem_size);
+      if (ar.addr !== rec.mem_addr || ar.size !== size || ar.len != 0 ||
+          ar.burst != AXI_BURST_INCR || ar.cache != AXI_CACHE_DEVICE || ar.prot != 3'b000) begin
+        fail($sformatf(
+             "pair %0d %s device load %0d (pc %h): AR %h size %0d len %0d burst %0d cache %b prot %b, expected %h size %0d",
+             pair,
+             program_h.name,
+             loads_read,
+             rec.pc,
+             ar.addr,
+             ar.size,
+             ar.len,
+             ar.burst,
+             ar.cache,
+             ar.prot,
+             rec.mem_addr,
+             size
+             ));
+      end
+      loads_read++;
+    endfunction
+
+    function void check_fill(mln_axi_ax_t ar);
+      bit [ADDR_W-7:0] line;
+      bit              demand;
+      bit              next;
+      line   = ar.addr[ADDR_W-1:6];
+      demand = fetched_lines.exists(line);
+      next   = fetched_lines.exists(line - 1);
+      if (ar.len != 8'd3 || ar.size != 3'd4 || ar.burst != AXI_BURST_WRAP ||
+          ar.cache != AXI_CACHE_NORMAL || ar.prot != 3'b100 || ar.addr[4:0] != '0) begin
+        fail($sformatf(
+             "pair %0d: fill of %h with len %0d size %0d burst %0d cache %b prot %b",
+             pair,
+             ar.addr,
+             ar.len,
+             ar.size,
+             ar.burst,
+             ar.cache,
+             ar.prot
+             ));
+      end
+      if (in_device_region({line, 6'b0}, device_base, device_mask)) begin
+        fail($sformatf("pair %0d: fill of %h in the device region", pair, ar.addr));
+      end
+      if (!demand && !next) begin
+        fail($sformatf(
+             "pair %0d: fill of %h, a line the core never fetched nor follows", pair, ar.addr));
+      end else if (!demand && ar.addr[5]) begin
+        fail($sformatf(
+             "pair %0d: prefetch of %h does not start at the first half line", pair, ar.addr));
+      end
+    endfunction
+
+    // A run cut off by a fence: every committed store was written, and at
+    // most the one device load in flight was read without committing.
+    function void end_run();
+      if (!running) return;
+      if (stores_written != store_records) begin
+        fail($sformatf(
+             "pair %0d: run ended with %0d stores written and %0d store records committed",
+             pair,
+             stores_written,
+             store_records
+             ));
+      end
+      if (loads_read != load_records && loads_read != load_records + 1) begin
+        fail($sformatf(
+             "pair %0d: run ended with %0d device reads and %0d device load records",
+             pair,
+             loads_read,
+             load_records
+             ));
+      end
+      running = 1'b0;
+    endfunction
+
+    function bit complete();
+      return !running || (trace_index == program_h.size() && stores_written == store_list.size() &&
+                          loads_read == load_list.size());
+    endfunction
+
+    function void check_complete();
+      if (!running) return;
+      if (trace_index != program_h.size()) begin
+        fail($sformatf(
+             "pair %0d %s: %0d of %0d records on the verified stream",
+             pair,
+             program_h.name,
+             trace_index,
+             program_h.size()
+             ));
+      end
+      if (stores_written != store_list.size() || store_records != store_list.size()) begin
+        fail($sformatf(
+             "pair %0d %s: %0d stores written, %0d committed, %0d in the log",
+             pair,
+             program_h.name,
+             stores_written,
+             store_records,
+             store_list.size()
+             ));
+      end
+      if (loads_read != load_list.size() || load_records != load_list.size()) begin
+        fail($sformatf(
+             "pair %0d %s: %0d device reads, %0d committed, %0d in the log",
+             pair,
+             program_h.name,
+             loads_read,
+             load_records,
+             load_list.size()
+             ));
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,32 @@
+// ============================================================================
+// tests.svh : top-level test registry
+// ============================================================================
+
+`include "tests/test_program_pair0.svh"
+`include "tests/test_program_all.svh"
+`include "tests/test_bitflip.svh"
+`include "tests/test_reset_block.svh"
+`include "tests/test_reset_pair.svh"
+`include "tests/test_mismatch.svh"
+`include "tests/test_fill_error.svh"
+`include "tests/tests_extra.svh"
+
+task automatic run_test(string name);
+  bit found;
+  found = 1'b1;
+  case (name)
+    "program_pair0": test_program_pair0();
+    "program_all":   test_program_all();
+    "bitflip":       test_bitflip();
+    "bitflip_pair0": test_bitflip_pair0();
+    "reset_block":   test_reset_block();
+    "reset_pair":    test_reset_pair();
+    "mismatch":      test_mismatch();
+    "fill_error":    test_fill_error();
+    default:         found = 1'b0;
+  endcase
+
+  // Corner, review and target tests
+  if (!found) run_extra_test(name, found);
+  if (!found) $fatal(1, "unknown test %s", name);
+endtask

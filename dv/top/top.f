@@ -1,0 +1,19 @@
+--timescale 1ns/1ps
++incdir+dv/top
+-f rtl/mln_dcls_top.f
+rtl/mln_apb_regs_checker.sv
+rtl/mln_axi_master_checker.sv
+rtl/mln_commit_queue_checker.sv
+rtl/mln_fcu_records_checker.sv
+rtl/mln_fill_arbiter_checker.sv
+rtl/mln_icache_checker.sv
+rtl/mln_lockstep_cmp_checker.sv
+rtl/mln_pair_checker.sv
+rtl/mln_pair_ctrl_checker.sv
+rtl/mln_store_buffer_checker.sv
+dv/top/mln_tb_pkg.sv
+dv/top/mln_tb_core.sv
+dv/top/mln_tb_l2.sv
+dv/top/mln_tb_apb.sv
+dv/top/mln_tb_scoreboard.sv
+dv/top/tb_top.sv
