@@ -140,22 +140,17 @@ module mln_apb_regs
   // Transfer decode
   // ==========================================================================
 
-  logic                     ready_q;
+  logic                     ready;
   logic                     access;
   logic                     pair_hit;
   logic [       PAIR_W-1:0] pair_sel;
   logic [PAIR_OFFSET_W-1:0] pair_offset;
 
-  // PREADY comes from a flop so it stays low through reset and its first edge
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
+  // PREADY follows the synchronized reset, so the first access after reset
+  // completes without a wait state
+  assign ready = rst_ni;
 
-  assign access      = apb_psel_i && apb_penable_i && ready_q;
+  assign access      = apb_psel_i && apb_penable_i && ready;
   assign pair_hit    = apb_paddr_i[APB_ADDR_W-1-:PAIR_BLOCK_W] == PAIR_BLOCK;
   assign pair_sel    = apb_paddr_i[PAIR_OFFSET_W+:PAIR_W];
   assign pair_offset = apb_paddr_i[PAIR_OFFSET_W-1:0];
@@ -456,7 +451,7 @@ module mln_apb_regs
   assign regs_fcu_clear_o = clear_q;
 
   assign apb_prdata_o  = (access && !apb_pwrite_i) ? read_data : '0;
-  assign apb_pready_o  = ready_q;
+  assign apb_pready_o  = ready;
   assign apb_pslverr_o = slave_error;
 
 endmodule

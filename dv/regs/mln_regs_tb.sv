@@ -160,7 +160,6 @@ module mln_regs_tb;
   logic    [15:0] m_period;
   logic    [15:0] m_retry;
   logic    [15:0] m_scrub;
-  logic           m_ready;
   logic           m_hold         [PAIRS];
   logic           m_reset_req    [PAIRS];
   logic           m_pop_pending  [PAIRS];
@@ -189,7 +188,6 @@ module mln_regs_tb;
     m_period   = 16'd256;
     m_retry    = 16'd64;
     m_scrub    = 16'd64;
-    m_ready    = 1'b0;
     for (int p = 0; p < PAIRS; p++) begin
       m_weight[p]        = 3'd1;
       m_hold[p]          = 1'b0;
@@ -420,7 +418,7 @@ module mln_regs_tb;
     end
 
     // APB access
-    if (apb.psel && apb.penable && m_ready) begin
+    if (apb.psel && apb.penable) begin
       if (expect_error(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb)) begin
         seen_slverr++;
       end else if (apb.pwrite) begin
@@ -438,7 +436,6 @@ module mln_regs_tb;
                    || status[p].golden_unusable;
     end
 
-    m_ready = 1'b1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -460,9 +457,9 @@ module mln_regs_tb;
     logic           in_access;
     string          where;
 
-    if (apb.pready !== m_ready) fail($sformatf("PREADY %b, expected %b", apb.pready, m_ready));
+    if (apb.pready !== rst_n) fail($sformatf("PREADY %b, expected %b", apb.pready, rst_n));
 
-    in_access = apb.psel && apb.penable && m_ready;
+    in_access = apb.psel && apb.penable && rst_n;
     if (in_access) begin
       lookup(apb.paddr, access, value);
       error = expect_error(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb);
