@@ -90,81 +90,97 @@ module mln_icache_tb;
   // Testbench state
   // ==========================================================================
 
-  logic             [          63:0] mem_key;
-  cycle_t                            cycle;
-  int                                errors;
-  string                             test_name;
-  longint unsigned                   next_fetch_id;
+  logic               [          63:0] mem_key;
+  cycle_t                              cycle;
+  int                                  errors;
+  string                               test_name;
+  longint unsigned                     next_fetch_id;
 
   // Fetch driver
-  addr_t                             fetch_todo         [         $];
-  int                                fetch_rate;
-  bit                                fetch_accepted;
+  addr_t                               fetch_todo           [         $];
+  int                                  fetch_rate;
+  bit                                  fetch_accepted;
 
   // Scrub driver
-  mln_scrub_req_t                    scrub_todo         [         $];
+  mln_scrub_req_t                      scrub_todo           [         $];
+  bit                                  forced_late_seen;
+
+  // Scripted R beats, scrubber requests and fetches, one step per cycle
+  mln_script_step_t                    script               [         $];
+  bit                                  manual_beats;
 
   // Fill responder knobs
-  bit                                grant_hold;
-  int                                grant_delay_max;
-  int                                latency_min;
-  int                                latency_max;
-  int                                latency_l2_percent;
-  int                                gap_max;
-  int                                fill_error_percent;
-  bit                                foreign_beats;
-  mln_fill_plan_t                    fill_plans         [    line_t];
+  bit                                  grant_hold;
+  int                                  grant_delay_max;
+  int                                  latency_min;
+  int                                  latency_max;
+  int                                  latency_l2_percent;
+  int                                  gap_max;
+  int                                  fill_error_percent;
+  bit                                  foreign_beats;
+  mln_fill_plan_t                      fill_plans           [    line_t];
 
   // Fill responder state
-  logic             [FILL_SLOTS-1:0] grant_allow;
-  bit                                grant_prefer;
-  mln_burst_t                        burst              [FILL_SLOTS];
-  bit                                req_pending        [FILL_SLOTS];
-  mln_rd_req_t                       req_seen           [FILL_SLOTS];
-  int                                req_wait           [FILL_SLOTS];
-  int                                req_delay          [FILL_SLOTS];
-  cycle_t                            last_fill_activity;
+  logic               [FILL_SLOTS-1:0] grant_allow;
+  bit                                  grant_prefer;
+  mln_burst_t                          burst                [FILL_SLOTS];
+  bit                                  req_pending          [FILL_SLOTS];
+  mln_rd_req_t                         req_seen             [FILL_SLOTS];
+  int                                  req_wait             [FILL_SLOTS];
+  int                                  req_delay            [FILL_SLOTS];
+  cycle_t                              last_fill_activity;
 
   // Reference model
-  mln_fetch_rec_t                    outstanding        [         $];
-  mln_fetch_rec_t                    flushed            [         $];
-  cycle_t                            flush_cycle;
-  cycle_t                            last_event_cycle;
-  mln_line_rec_t                     lines              [    line_t];
-  line_t                             set_lines          [CACHE_SETS]       [$];
-  mln_corruption_t                   corrupt            [longint unsigned];
-  longint unsigned                   consumed_word      [         $];
-  cycle_t                            consumed_cycle     [         $];
-  logic             [CACHE_WAYS-1:0] tag_corrupt        [CACHE_SETS];
-  cycle_t                            tag_wipe_cycle     [CACHE_SETS];
-  int                                refetch_way        [    line_t];
-  line_t                             recent_miss        [         $];
-  mln_failed_fill_t                  failed_fills       [         $];
-  mln_fill_check_t                   fill_checks        [         $];
-  bit                                run_q;
-  bit                                flush_q;
-  bit                                clear_q;
+  mln_fetch_rec_t                      outstanding          [         $];
+  mln_fetch_rec_t                      flushed              [         $];
+  cycle_t                              flush_cycle;
+  cycle_t                              last_event_cycle;
+  mln_line_rec_t                       lines                [    line_t];
+  line_t                               set_lines            [CACHE_SETS]       [$];
+  mln_corruption_t                     corrupt              [longint unsigned];
+  logic               [CACHE_WAYS-1:0] tag_corrupt          [CACHE_SETS];
+  cycle_t                              tag_flip_cycle       [CACHE_SETS];
+  cycle_t                              tag_wipe_cycle       [CACHE_SETS];
+  mln_report_t                         word_report          [longint unsigned];
+  mln_report_t                         tag_report           [int];
+  mln_scrub_finding_t                  scrub_findings       [         $];
+  cycle_t                              scrub_read_cycle     [         $];
+  int                                  scrub_read_row       [         $];
+  int                                  refetch_way          [    line_t];
+  line_t                               recent_miss          [         $];
+  mln_failed_fill_t                    failed_fills         [         $];
+  mln_fill_check_t                     fill_checks          [         $];
+  bit                                  run_q;
+  bit                                  flush_q;
+  bit                                  clear_q;
+  bit                                  rst_q;
 
   // Tokens and statistics
-  longint unsigned                   tokens_seen;
-  longint unsigned                   tokens_expected;
-  longint unsigned                   token_slack;
-  longint unsigned                   stat_accepted;
-  longint unsigned                   stat_answered;
-  longint unsigned                   stat_hits;
-  longint unsigned                   stat_strict;
-  longint unsigned                   stat_expect_event;
-  longint unsigned                   stat_fills         [         4];
-  longint unsigned                   stat_fill_errors;
-  longint unsigned                   stat_events        [        16];
-  longint unsigned                   stat_error_rsp;
-  longint unsigned                   stat_flips;
-  int                                last_latency;
-  cycle_t                            stall_start;
-  int                                stall_cycles;
-  bit                                stall_idle;
-  int                                strict_latency_min;
-  int                                strict_latency_max;
+  longint unsigned                     tokens_seen;
+  longint unsigned                     tokens_expected;
+  longint unsigned                     token_slack;
+  cycle_t                              fill_token_cycle     [         $];
+  longint unsigned                     stat_accepted;
+  longint unsigned                     stat_answered;
+  longint unsigned                     stat_hits;
+  longint unsigned                     stat_strict;
+  longint unsigned                     stat_expect_event;
+  longint unsigned                     stat_fills           [         4];
+  longint unsigned                     stat_fill_errors;
+  longint unsigned                     stat_events          [        16];
+  longint unsigned                     stat_error_rsp;
+  longint unsigned                     stat_flips;
+  longint unsigned                     stat_scrub_reads;
+  longint unsigned                     stat_scrub_findings;
+  longint unsigned                     stat_forced_late;
+  cycle_t                              last_accept_cycle;
+  cycle_t                              last_scrub_ack_cycle;
+  int                                  last_latency;
+  cycle_t                              stall_start;
+  int                                  stall_cycles;
+  bit                                  stall_idle;
+  int                                  strict_latency_min;
+  int                                  strict_latency_max;
 
   // ==========================================================================
   // Failure reporting
@@ -397,6 +413,15 @@ module mln_icache_tb;
     recent_miss.delete();
     failed_fills.delete();
     fill_checks.delete();
+    clear_fault_history();
+  endfunction
+
+  function automatic void clear_fault_history();
+    word_report.delete();
+    tag_report.delete();
+    scrub_findings.delete();
+    scrub_read_cycle.delete();
+    scrub_read_row.delete();
   endfunction
 
   // ==========================================================================
@@ -481,41 +506,54 @@ module mln_icache_tb;
     end
   endfunction
 
-  function automatic void data_event(input mln_event_t event_in, input cycle_t at,
-                                     input bit from_scrub);
+  // A report of a fault the model no longer holds: say who reported it first
+  function automatic void fail_unknown_word(input string what, input longint unsigned word);
+    if (word_report.exists(word)) begin
+      fail($sformatf(
+           "%s: that fault was already reported by the %s in cycle %0d",
+           what,
+           word_report[word].by_scrubber ? "scrubber" : "fetch pipeline",
+           word_report[word].report_cycle
+           ));
+    end else begin
+      fail($sformatf("%s, which holds no injected error", what));
+    end
+  endfunction
+
+  function automatic void fail_unknown_set(input string what, input int set);
+    if (tag_report.exists(set)) begin
+      fail($sformatf(
+           "%s: the tag fault of set %0d was already reported by the %s in cycle %0d",
+           what,
+           set,
+           tag_report[set].by_scrubber ? "scrubber" : "fetch pipeline",
+           tag_report[set].report_cycle
+           ));
+    end else begin
+      fail($sformatf("%s, but set %0d holds no injected tag error", what, set));
+    end
+  endfunction
+
+  function automatic void data_event(input mln_event_t event_in, input cycle_t at);
     longint unsigned word = word_of(event_in.addr);
     line_t           line = line_of(event_in.addr);
     mln_corruption_t mark;
     mln_event_e      kind;
 
-    if (!from_scrub && event_in.set != set_of(event_in.addr)) begin
+    if (event_in.set != set_of(event_in.addr)) begin
       fail($sformatf(
            "data error event set %0d does not match address %h", event_in.set, event_in.addr));
     end
-    if (!from_scrub && !addr_outstanding(event_in.addr)) begin
+    if (!addr_outstanding(event_in.addr)) begin
       fail($sformatf("data error event address %h is not an outstanding fetch", event_in.addr));
     end
     if (!corrupt.exists(word)) begin
-      // Second report of a word the other reader found a few cycles earlier
-      foreach (consumed_word[i]) begin
-        if (consumed_word[i] == word && at <= consumed_cycle[i] + 8) begin
-          if (!from_scrub) begin
-            refetch_way[line] = int'(event_in.way);
-          end
-          return;
-        end
-      end
-      fail($sformatf(
-           "%s for address %h, which holds no injected error", event_in.kind.name(), event_in.addr
-           ));
+      fail_unknown_word($sformatf("%s for address %h", event_in.kind.name(), event_in.addr), word);
       return;
     end
 
     mark = corrupt[word];
     kind = mark.flips == 1 ? EVT_DATA_SINGLE : EVT_DATA_DOUBLE;
-    if (from_scrub) begin
-      kind = EVT_SCRUB_DATA;
-    end
     if (event_in.kind != kind) begin
       fail($sformatf(
            "address %h with %0d flipped bits raised %s, expected %s",
@@ -544,38 +582,32 @@ module mln_icache_tb;
            ));
     end
 
-    consumed_word.push_back(word);
-    consumed_cycle.push_back(at);
+    word_report[word] = '{report_cycle: at, by_scrubber: 1'b0};
+    tag_corrupt[event_in.set][event_in.way] = 1'b0;
     invalidate_line(line, at);
     mark_event_seen_line(line);
-    if (!from_scrub) begin
-      refetch_way[line] = int'(event_in.way);
-    end
+    refetch_way[line] = int'(event_in.way);
   endfunction
 
-  function automatic void tag_event(input mln_event_t event_in, input cycle_t at,
-                                    input bit from_scrub);
-    int                    set = int'(event_in.set);
-    logic [CACHE_WAYS-1:0] flags = tag_corrupt[set];
+  function automatic void tag_event(input mln_event_t event_in, input cycle_t at);
+    int                     set = int'(event_in.set);
+    line_t                  line = line_of(event_in.addr);
+    logic  [CACHE_WAYS-1:0] flags = tag_corrupt[set];
 
-    if (!from_scrub && event_in.set != set_of(event_in.addr)) begin
+    if (event_in.set != set_of(event_in.addr)) begin
       fail($sformatf(
            "tag parity event set %0d does not match address %h", event_in.set, event_in.addr));
     end
-    if (!from_scrub && !addr_outstanding(event_in.addr)) begin
+    if (!addr_outstanding(event_in.addr)) begin
       fail($sformatf("tag parity event address %h is not an outstanding fetch", event_in.addr));
     end
     if (flags == '0) begin
-      if (at > tag_wipe_cycle[set] + 8 || tag_wipe_cycle[set] == 0) begin
-        fail($sformatf(
-             "%s for set %0d, which holds no injected tag error", event_in.kind.name(), set));
-      end
+      fail_unknown_set($sformatf("EVT_TAG_PARITY for %h", event_in.addr), set);
       return;
     end
     if (event_in.syndrome != {4'b0, flags}) begin
       fail($sformatf(
-           "%s for set %0d flags ways %b, expected %b",
-           event_in.kind.name(),
+           "EVT_TAG_PARITY for set %0d flags ways %b, expected %b",
            set,
            event_in.syndrome[3:0],
            flags
@@ -583,24 +615,30 @@ module mln_icache_tb;
     end
     if (event_in.way != '0) begin
       fail($sformatf(
-           "%s carries way %0d; the field does not apply and must be zero",
-           event_in.kind.name(),
-           event_in.way
+           "EVT_TAG_PARITY carries way %0d; the field does not apply and must be zero", event_in.way
            ));
     end
 
+    tag_report[set] = '{report_cycle: at, by_scrubber: 1'b0};
     wipe_set(set, at);
     mark_event_seen_set(set);
-    if (!from_scrub && addr_outstanding(event_in.addr)) begin
-      line_t line = line_of(event_in.addr);
-      // A line already in a fill slot is waited for, not refetched
-      refetch_way[line] = REFETCH_ANY_WAY;
-      if (lines.exists(line)) begin
-        if (lines[line].state inside {LINE_MAYBE, LINE_FILLING}) begin
-          refetch_way[line] = REFETCH_OPTIONAL;
-        end
+
+    // Refetch decision
+    if (in_device(event_in.addr)) begin
+      // Answered with the error flag and EVT_DEVICE_FETCH, never read
+      return;
+    end
+    if (lines.exists(line)) begin
+      if (lines[line].state == LINE_FILLING) begin
+        // The replayed fetch waits for the fill already in a slot
+        return;
+      end
+      if (lines[line].state == LINE_MAYBE) begin
+        refetch_way[line] = REFETCH_OPTIONAL;
+        return;
       end
     end
+    refetch_way[line] = REFETCH_ANY_WAY;
   endfunction
 
   function automatic void observe_fetch_event(input cycle_t at);
@@ -613,8 +651,8 @@ module mln_icache_tb;
     stat_events[event_in.kind]++;
     last_event_cycle = at;
     case (event_in.kind)
-      EVT_DATA_SINGLE, EVT_DATA_DOUBLE: data_event(event_in, at, 1'b0);
-      EVT_TAG_PARITY: tag_event(event_in, at, 1'b0);
+      EVT_DATA_SINGLE, EVT_DATA_DOUBLE: data_event(event_in, at);
+      EVT_TAG_PARITY: tag_event(event_in, at);
       EVT_DEVICE_FETCH: begin
         foreach (outstanding[i]) begin
           if (!matched && outstanding[i].device && outstanding[i].addr == event_in.addr
@@ -692,47 +730,294 @@ module mln_icache_tb;
     failed_fills = keep;
   endfunction
 
+  // Oldest unreported finding of a recent scrubber read that the event can name
+  function automatic int find_finding(input mln_event_t event_in, input bit is_tag,
+                                      input bit match_syndrome);
+    foreach (scrub_findings[i]) begin
+      mln_scrub_finding_t finding = scrub_findings[i];
+      if (finding.reported || finding.is_tag != is_tag || finding.set != int'(event_in.set)) begin
+        continue;
+      end
+      if (!is_tag && !finding.ways[event_in.way]) begin
+        continue;
+      end
+      if (match_syndrome && !is_tag && finding.syndrome != event_in.syndrome) begin
+        continue;
+      end
+      if (match_syndrome && is_tag && event_in.syndrome != {4'b0, finding.ways}) begin
+        continue;
+      end
+      return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void scrub_tag_event(input mln_event_t event_in, input cycle_t at);
+    int                 set = int'(event_in.set);
+    int                 index = find_finding(event_in, 1'b1, 1'b1);
+    mln_scrub_finding_t finding;
+
+    if (index < 0) begin
+      index = find_finding(event_in, 1'b1, 1'b0);
+    end
+    if (index < 0) begin
+      fail_unknown_set($sformatf("EVT_SCRUB_TAG for set %0d", set), set);
+      return;
+    end
+    scrub_findings[index].reported = 1'b1;
+    finding = scrub_findings[index];
+
+    // The set was invalidated after the scrubber read it, so the read is stale
+    if (tag_wipe_cycle[set] > finding.ack_cycle || tag_corrupt[set] == '0) begin
+      fail_unknown_set($sformatf(
+                       "EVT_SCRUB_TAG for set %0d read in cycle %0d", set, finding.ack_cycle), set);
+      return;
+    end
+    if (event_in.syndrome != {4'b0, finding.ways}) begin
+      fail($sformatf(
+           "EVT_SCRUB_TAG for set %0d flags ways %b, expected %b",
+           set,
+           event_in.syndrome[3:0],
+           finding.ways
+           ));
+    end
+    if (event_in.way != '0) begin
+      fail($sformatf(
+           "EVT_SCRUB_TAG carries way %0d; the field does not apply and must be zero", event_in.way
+           ));
+    end
+
+    tag_report[set] = '{report_cycle: at, by_scrubber: 1'b1};
+    wipe_set(set, at);
+    mark_event_seen_set(set);
+
+    // Data errors of the same read may still be reported after the set is gone
+    foreach (scrub_findings[i]) begin
+      if (!scrub_findings[i].is_tag && scrub_findings[i].set == set
+          && scrub_findings[i].ack_cycle == finding.ack_cycle) begin
+        scrub_findings[i].wiped = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void scrub_data_event(input mln_event_t event_in, input cycle_t at);
+    int                 index = find_finding(event_in, 1'b0, 1'b1);
+    mln_scrub_finding_t finding;
+    addr_t              addr;
+
+    if (index < 0) begin
+      index = find_finding(event_in, 1'b0, 1'b0);
+      if (index >= 0) begin
+        fail($sformatf(
+             "EVT_SCRUB_DATA for set %0d way %0d carries syndrome %h, expected %h",
+             event_in.set,
+             event_in.way,
+             event_in.syndrome,
+             scrub_findings[index].syndrome
+             ));
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf(
+           "EVT_SCRUB_DATA for set %0d way %0d, but no recent scrubber read found a bad word there",
+           event_in.set,
+           event_in.way
+           ));
+      return;
+    end
+    scrub_findings[index].reported = 1'b1;
+    finding = scrub_findings[index];
+    addr = addr_t'(finding.word << 3);
+
+    if (corrupt.exists(finding.word)) begin
+      word_report[finding.word] = '{report_cycle: at, by_scrubber: 1'b1};
+      tag_corrupt[event_in.set][event_in.way] = 1'b0;
+      invalidate_line(line_of(addr), at);
+      mark_event_seen_line(line_of(addr));
+    end else if (!finding.wiped) begin
+      fail_unknown_word($sformatf("EVT_SCRUB_DATA for %h read in cycle %0d", addr, finding.ack_cycle
+                        ), finding.word);
+    end
+  endfunction
+
   function automatic void observe_scrub_event(input cycle_t at);
     mln_event_t event_in = icache_fcu_scrub_event;
-    bit         found = 1'b0;
     if (!event_in.valid) begin
       return;
     end
     stat_events[event_in.kind]++;
     last_event_cycle = at;
+    if (event_in.addr != '0) begin
+      fail($sformatf(
+           "%s carries address %h; the field does not apply and must be zero",
+           event_in.kind.name(),
+           event_in.addr
+           ));
+    end
     case (event_in.kind)
-      EVT_SCRUB_TAG: tag_event(event_in, at, 1'b1);
-      EVT_SCRUB_DATA: begin
-        // The scrub event carries set and way; find the injected word there
-        longint unsigned found_word = 0;
-        foreach (corrupt[word]) begin
-          bit same_set = set_of(addr_t'(word << 3)) == event_in.set;
-          if (!found && same_set && corrupt[word].ways[event_in.way]) begin
-            found_word = word;
-            found      = 1'b1;
-          end
+      EVT_SCRUB_TAG:  scrub_tag_event(event_in, at);
+      EVT_SCRUB_DATA: scrub_data_event(event_in, at);
+      default:        fail($sformatf("scrub event port raised %s", event_in.kind.name()));
+    endcase
+  endfunction
+
+  // Faults present in a row at the scrubber read, and whether they must be reported
+  function automatic void add_data_finding(input cycle_t ack, input int row,
+                                           input longint unsigned word, input bit must);
+    mln_scrub_finding_t finding;
+    finding.ack_cycle   = ack;
+    finding.set         = row >> 1;
+    finding.row         = row;
+    finding.is_tag      = 1'b0;
+    finding.word        = word;
+    finding.ways        = corrupt[word].ways;
+    finding.syndrome    = corrupt[word].syndrome;
+    finding.must_report = must;
+    finding.reported    = 1'b0;
+    finding.wiped       = 1'b0;
+    scrub_findings.push_back(finding);
+    stat_scrub_findings++;
+  endfunction
+
+  function automatic void add_tag_finding(input cycle_t ack, input int row, input bit must);
+    mln_scrub_finding_t finding;
+    finding             = '{default: '0};
+    finding.ack_cycle   = ack;
+    finding.set         = row >> 1;
+    finding.row         = row;
+    finding.is_tag      = 1'b1;
+    finding.ways        = tag_corrupt[row>>1];
+    finding.must_report = must;
+    scrub_findings.push_back(finding);
+    stat_scrub_findings++;
+  endfunction
+
+  function automatic void snapshot_row(input int row, input cycle_t at);
+    int set = row >> 1;
+    bit stable = !set_filling(set);
+    foreach (corrupt[word]) begin
+      addr_t addr = addr_t'(word << 3);
+      if (int'(row_of(addr)) == row) begin
+        add_data_finding(at, row, word, stable && must_resident(line_of(addr), at
+                         ) && corrupt[word].flip_cycle <= at);
+      end
+    end
+    if (tag_corrupt[set] != '0) begin
+      add_tag_finding(at, row,
+                      stable && set_lines[set].size() <= CACHE_WAYS && tag_flip_cycle[set] <= at);
+    end
+    scrub_read_cycle.push_back(at);
+    scrub_read_row.push_back(row);
+  endfunction
+
+  // A flip just after a scrubber read of its row may or may not be seen by it
+  function automatic void note_late_flip(input addr_t addr, input bit is_tag);
+    foreach (scrub_read_cycle[i]) begin
+      bit same_row = is_tag ? (scrub_read_row[i] >> 1) == int'(set_of(
+          addr
+      )) : scrub_read_row[i] == int'(row_of(
+          addr
+      ));
+      if (same_row && scrub_read_cycle[i] + 2 >= cycle) begin
+        if (is_tag) begin
+          add_tag_finding(scrub_read_cycle[i], scrub_read_row[i], 1'b0);
+        end else begin
+          add_data_finding(scrub_read_cycle[i], scrub_read_row[i], word_of(addr), 1'b0);
         end
-        // The fetch pipeline may have reported the same word a few cycles earlier
-        foreach (consumed_word[i]) begin
-          bit same_set = set_of(addr_t'(consumed_word[i] << 3)) == event_in.set;
-          if (!found && same_set && at <= consumed_cycle[i] + 8) begin
-            found = 1'b1;
-          end
-        end
-        if (found_word != 0) begin
-          mln_event_t located = event_in;
-          located.addr = addr_t'(found_word << 3);
-          data_event(located, at, 1'b1);
-        end else if (!found) begin
+      end
+    end
+  endfunction
+
+  // A late row write of a fill can overwrite a flip made just after its beat
+  function automatic bit word_bad_in_array(input addr_t addr, input logic [CACHE_WAYS-1:0] ways);
+    logic [ECC_CODE_W-1:0] good = {code_check(mem(addr)), mem(addr)};
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      logic [ROW_BITS-1:0] row_bits;
+      if (!ways[w]) begin
+        continue;
+      end
+      row_bits = data_row_read(w, int'(row_of(addr)));
+      if (row_bits[int'(addr[4:3])*ECC_CODE_W+:ECC_CODE_W] !== good) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A recent scrubber read found a fault in the line that it has not reported yet
+  function automatic bit scrub_pending(input line_t line);
+    foreach (scrub_findings[i]) begin
+      mln_scrub_finding_t finding = scrub_findings[i];
+      bit same_line = line_of(addr_t'(finding.word << 3)) == line;
+      if (!finding.reported && (finding.is_tag ? finding.set == set_of_line(
+              line
+          ) : same_line)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [CACHE_WAYS-1:0] ways_reported(input mln_scrub_finding_t finding);
+    logic [CACHE_WAYS-1:0] ways = '0;
+    foreach (scrub_findings[i]) begin
+      bit same_read = scrub_findings[i].ack_cycle == finding.ack_cycle
+                   && scrub_findings[i].row == finding.row;
+      if (same_read && scrub_findings[i].reported && !scrub_findings[i].is_tag) begin
+        ways |= scrub_findings[i].ways;
+      end
+    end
+    return ways;
+  endfunction
+
+  // Every fault a scrubber read found in a valid, settled line is reported
+  function automatic void check_scrub_findings(input cycle_t at);
+    mln_scrub_finding_t keep[$];
+    foreach (scrub_findings[i]) begin
+      mln_scrub_finding_t finding = scrub_findings[i];
+      addr_t              addr = addr_t'(finding.word << 3);
+      bit                 missed;
+      if (at < finding.ack_cycle + SCRUB_WINDOW) begin
+        keep.push_back(finding);
+        continue;
+      end
+      if (!finding.must_report || finding.reported) begin
+        continue;
+      end
+      if (finding.is_tag) begin
+        missed = tag_wipe_cycle[finding.set] <= finding.ack_cycle
+              && tag_corrupt[finding.set] != '0 && set_lines[finding.set].size() <= CACHE_WAYS;
+        if (missed) begin
           fail($sformatf(
-               "EVT_SCRUB_DATA for set %0d way %0d, which holds no injected error",
-               event_in.set,
-               event_in.way
+               "scrubber read row %0d in cycle %0d with bad tag parity in ways %b of set %0d, no event",
+               finding.row,
+               finding.ack_cycle,
+               finding.ways,
+               finding.set
+               ));
+        end
+      end else begin
+        missed = corrupt.exists(finding.word) && must_resident(line_of(addr), at) &&
+            word_bad_in_array(addr, finding.ways);
+        if (missed) begin
+          fail($sformatf(
+               "scrubber read row %0d in cycle %0d with a bad word at %h in ways %b, no event (ways %b reported by that read)",
+               finding.row,
+               finding.ack_cycle,
+               addr,
+               finding.ways,
+               ways_reported(
+                   finding
+               )
                ));
         end
       end
-      default:       fail($sformatf("scrub event port raised %s", event_in.kind.name()));
-    endcase
+    end
+    scrub_findings = keep;
+    while (scrub_read_cycle.size() != 0 && scrub_read_cycle[0] + SCRUB_WINDOW < at) begin
+      void'(scrub_read_cycle.pop_front());
+      void'(scrub_read_row.pop_front());
+    end
   endfunction
 
   function automatic void new_request(input int slot, input mln_rd_req_t request, input cycle_t at);
@@ -878,6 +1163,7 @@ module mln_icache_tb;
       return;
     end
     tokens_expected++;
+    fill_token_cycle.push_back(at);
     if (!burst[slot].has_critical) begin
       return;
     end
@@ -969,13 +1255,25 @@ module mln_icache_tb;
 
   // Scrub read handshake
   function automatic void observe_scrub_ack(input cycle_t at);
+    if (scrub_icache_req.valid && scrub_icache_req.forced && !icache_scrub_ack) begin
+      if (!forced_late_seen) begin
+        stat_forced_late++;
+        fail($sformatf(
+             "forced scrubber read of row %0d not taken in its first cycle", scrub_icache_req.row));
+      end
+      forced_late_seen = 1'b1;
+    end
     if (!(scrub_icache_req.valid && icache_scrub_ack)) begin
       return;
     end
+    forced_late_seen = 1'b0;
     if (scrub_todo.size() != 0) begin
       void'(scrub_todo.pop_front());
     end
-    last_event_cycle = at;
+    stat_scrub_reads++;
+    last_event_cycle     = at;
+    last_scrub_ack_cycle = at;
+    snapshot_row(int'(scrub_icache_req.row), at);
   endfunction
 
   function automatic void observe_accept(input cycle_t at);
@@ -992,8 +1290,9 @@ module mln_icache_tb;
       fail($sformatf("fetch %h accepted while the pair is not in RUN", core_icache_req.addr));
     end
     stat_accepted++;
+    last_accept_cycle = at;
     line = line_of(core_icache_req.addr);
-    set  = set_of_line(line);
+    set = set_of_line(line);
     foreach (outstanding[i]) begin
       older_strict &= outstanding[i].strict;
     end
@@ -1009,7 +1308,7 @@ module mln_icache_tb;
         (corrupt.exists(word_of(fetch.addr)) || tag_corrupt[set] != '0);
     fetch.strict = !fetch.device && must_resident(line, at) && older_strict &&
         !corrupt.exists(word_of(fetch.addr)) && tag_corrupt[set] == '0 && !flush_q && !clear_q &&
-        !scrub_icache_req.valid;
+        !scrub_icache_req.valid && !scrub_pending(line);
     stat_expect_event += fetch.expect_event;
     outstanding.push_back(fetch);
   endfunction
@@ -1042,6 +1341,7 @@ module mln_icache_tb;
       token_slack += cycle_t'(refetch_way.num());
       refetch_way.delete();
       recent_miss.delete();
+      clear_fault_history();
     end
   endfunction
 
@@ -1161,6 +1461,18 @@ module mln_icache_tb;
     if (stall_cycles != 0) begin
       report_stall();
     end
+
+    // The bucket is refilled by the block reset, so the take of an error beat
+    // just before it may be cut without effect.
+    if (rst_q) begin
+      foreach (fill_token_cycle[i]) begin
+        if (fill_token_cycle[i] + TOKEN_CUT_WINDOW >= at) begin
+          tokens_expected--;
+          token_slack++;
+        end
+      end
+    end
+    fill_token_cycle.delete();
     reset_model();
     for (int s = 0; s < FILL_SLOTS; s++) begin
       burst[s].active = 1'b0;
@@ -1207,8 +1519,21 @@ module mln_icache_tb;
   endfunction
 
   task automatic drive_next(input cycle_t next);
-    int          ready_slots[$];
-    mln_rd_rsp_t beat_out;
+    int               ready_slots[$];
+    mln_rd_rsp_t      beat_out;
+    mln_script_step_t step;
+
+    // Scripted step
+    step = '{slot: -1, scrub: '0, fetch: 1'b0, fetch_addr: '0};
+    if (script.size() != 0) begin
+      step = script.pop_front();
+      if (step.scrub.valid) begin
+        scrub_todo.push_back(step.scrub);
+      end
+      if (step.fetch) begin
+        fetch_todo.push_back(step.fetch_addr);
+      end
+    end
 
     // Fetch request
     if (fetch_accepted && fetch_todo.size() != 0) begin
@@ -1239,6 +1564,12 @@ module mln_icache_tb;
     end
     if (!rst_n) begin
       axi_icache_rd_rsp <= '0;
+    end else if (manual_beats) begin
+      if (step.slot >= 0 && burst[step.slot].active) begin
+        axi_icache_rd_rsp <= make_beat(step.slot);
+      end else begin
+        axi_icache_rd_rsp <= '0;
+      end
     end else if (ready_slots.size() != 0) begin
       int slot = ready_slots[$urandom_range(ready_slots.size()-1)];
       beat_out = make_beat(slot);
@@ -1363,6 +1694,7 @@ module mln_icache_tb;
       check_busy(at, owed);
       check_ready(at);
       check_fill_contents(at);
+      check_scrub_findings(at);
       check_timeouts(at);
       if (flushed.size() != 0 && at > flush_cycle + 1) begin
         flushed.delete();
@@ -1371,6 +1703,7 @@ module mln_icache_tb;
     run_q   = ctrl_icache_run;
     flush_q = ctrl_icache_flush;
     clear_q = ctrl_icache_clear;
+    rst_q   = rst_n;
     cycle++;
     drive_next(cycle);
   end
@@ -1516,6 +1849,53 @@ module mln_icache_tb;
         $fatal(1, "FAIL %s: no fill request", test_name);
       end
     end
+  endtask
+
+  function automatic int slot_of(input addr_t addr);
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      if (burst[s].active && line_of(burst[s].addr) == line_of(addr)) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_script();
+    int waited = 0;
+    while (script.size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        $fatal(1, "FAIL %s: script of %0d steps not consumed", test_name, script.size());
+      end
+    end
+    tick(2);
+  endtask
+
+  function automatic void script_beat(input int slot);
+    script.push_back('{slot: slot, scrub: '0, fetch: 1'b0, fetch_addr: '0});
+  endfunction
+
+  function automatic void script_rest(input int slot);
+    repeat (FILL_BEATS - burst[slot].beat) begin
+      script_beat(slot);
+    end
+  endfunction
+
+  // Grants in the first cycle of a request, every fetch presented at once
+  function automatic void quick_grants();
+    grant_delay_max = 0;
+    fetch_rate      = 100;
+    foreach (req_delay[s]) begin
+      req_delay[s] = 0;
+    end
+  endfunction
+
+  // A line filled and settled, so the model knows it resident
+  task automatic warm(input addr_t addr);
+    fetch(addr);
+    wait_idle();
+    tick(4);
   endtask
 
   task automatic expect_count(input string what, input longint unsigned seen,
@@ -1675,6 +2055,10 @@ module mln_icache_tb;
       end
     end
     corrupt[word_of(addr)] = '{flips: count, syndrome: syndrome, ways: ways, flip_cycle: cycle};
+    note_late_flip(addr, 1'b0);
+    if (trace_on) begin
+      $display("F %0d data %h ways %b flips %0d", cycle, addr, ways, count);
+    end
     stat_flips++;
     done = 1'b1;
   endtask
@@ -1693,9 +2077,21 @@ module mln_icache_tb;
         tag_corrupt[set][w] = 1'b1;
       end
     end
+    tag_flip_cycle[set] = cycle;
+    note_late_flip(addr, 1'b1);
+    if (trace_on) begin
+      $display("F %0d tag set %0d ways %b line %h", cycle, set, ways, line_addr(line));
+    end
     stat_flips++;
     done = 1'b1;
   endtask
+
+  bit allow_filling;
+
+  // Row writes of a fill can trail its last beat by a few cycles
+  function automatic bit settled(input line_t line);
+    return lines[line].done_cycle + SETTLE_CYCLES <= cycle;
+  endfunction
 
   // One fault in a resident hot line: 0 single data, 1 double data, 2 tag, 3 tags of two lines
   task automatic flip_random(input int kind);
@@ -1706,10 +2102,14 @@ module mln_icache_tb;
       int    tag   = $urandom_range(HOT_TAGS - 1);
       addr_t addr  = hot_addr(tag, set, $urandom_range(WORDS_PER_LINE - 1));
       addr_t other = hot_addr((tag + 1) % HOT_TAGS, set, 0);
-      usable = must_resident(line_of(addr), cycle) && !set_filling(set) && tag_corrupt[set] == '0;
+      usable = must_resident(line_of(addr), cycle) && (allow_filling || !set_filling(set)) &&
+          tag_corrupt[set] == '0;
       usable &= !line_corrupt(line_of(addr)) && !line_outstanding(line_of(addr));
       if (kind == 3) begin
         usable &= must_resident(line_of(other), cycle) && !line_outstanding(line_of(other));
+      end
+      if (usable) begin
+        usable = settled(line_of(addr)) && (kind != 3 || settled(line_of(other)));
       end
       if (!usable) begin
         continue;
@@ -2196,6 +2596,448 @@ module mln_icache_tb;
     wait_idle();
   endtask
 
+  task automatic test_flips_filling();
+    allow_filling = 1'b1;
+    fork
+      run_stream(8000, 60, 8);
+    join_none
+    while (stat_accepted < 7000) begin
+      tick($urandom_range(30, 5));
+      flip_random($urandom_range(3));
+    end
+    wait fork;
+    if (stat_events[EVT_TAG_PARITY] == 0 || stat_events[EVT_DATA_SINGLE] == 0) begin
+      fail($sformatf(
+           "flips produced too few events: single %0d tag %0d",
+           stat_events[EVT_DATA_SINGLE],
+           stat_events[EVT_TAG_PARITY]
+           ));
+    end
+  endtask
+
+  // Half of the scrubber reads go to a row that holds an injected fault
+  function automatic logic [ROW_IDX_W-1:0] pick_scrub_row();
+    int rows[$];
+    foreach (corrupt[word]) begin
+      rows.push_back(int'(row_of(addr_t'(word << 3))));
+    end
+    foreach (tag_corrupt[set]) begin
+      if (tag_corrupt[set] != '0) begin
+        rows.push_back(2 * set + $urandom_range(1));
+      end
+    end
+    if (rows.size() != 0 && $urandom_range(1) != 0) begin
+      return ROW_IDX_W'(rows[$urandom_range(rows.size()-1)]);
+    end
+    return ROW_IDX_W'($urandom_range(CACHE_ROWS - 1));
+  endfunction
+
+  task automatic test_scrub_stream();
+    fork
+      run_stream(8000, 60, 10);
+    join_none
+    while (stat_accepted < 7000) begin
+      int choice = $urandom_range(99);
+      tick($urandom_range(12, 2));
+      if (choice < 20) begin
+        flip_random($urandom_range(3));
+      end else if (scrub_todo.size() < 2) begin
+        scrub_todo.push_back('{valid: 1'b1, forced: 1'($urandom_range(1)), row: pick_scrub_row()
+                             });
+      end
+    end
+    wait fork;
+    if (stat_events[EVT_SCRUB_DATA] == 0 || stat_events[EVT_SCRUB_TAG] == 0) begin
+      fail($sformatf(
+           "scrubber reads produced too few events: tag %0d data %0d",
+           stat_events[EVT_SCRUB_TAG],
+           stat_events[EVT_SCRUB_DATA]
+           ));
+    end
+  endtask
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  // Demand fill and next-line prefetch into empty sets, with first rows
+  // interleaved and two forced scrubber reads placed across the row writes.
+  task automatic test_forced_scrub();
+    int variant = 0;
+    int same_way = 0;
+    quick_grants();
+    for (int first = 0; first < 6; first++) begin
+      for (int spacing = 1; spacing <= 3; spacing++) begin
+        addr_t                  demand = hot_addr(0, 2 * variant, 0);
+        addr_t                  ahead = demand + LINE_BYTES;
+        int                     order                                [$];
+        int                     demand_slot;
+        int                     ahead_slot;
+        logic  [CACHE_WAYS-1:0] demand_ways;
+
+        manual_beats = 1'b1;
+        fetch(demand);
+        wait_burst(demand, 0);
+        wait_burst(ahead, 0);
+        demand_slot = slot_of(demand);
+        ahead_slot = slot_of(ahead);
+        order = '{
+            demand_slot,
+            ahead_slot,
+            demand_slot,
+            ahead_slot,
+            -1,
+            -1,
+            -1,
+            -1,
+            demand_slot,
+            demand_slot,
+            ahead_slot,
+            ahead_slot
+        };
+        foreach (order[i]) begin
+          mln_script_step_t step = '{slot: order[i], scrub: '0, fetch: 1'b0, fetch_addr: '0};
+          if (i == first || i == first + spacing) begin
+            step.scrub = '{valid: 1'b1, forced: 1'b1, row: ROW_IDX_W'(200 + i % 2)};
+          end
+          script.push_back(step);
+        end
+        wait_script();
+        manual_beats = 1'b0;
+        wait_idle();
+
+        demand_ways = ways_holding(line_of(demand));
+        if (demand_ways != '0 && demand_ways == ways_holding(line_of(ahead))) begin
+          same_way++;
+        end
+        fetch(demand + 8);
+        fetch(ahead + 16);
+        wait_idle();
+        variant++;
+      end
+    end
+    $display("%s: %0d of %0d variants filled both lines into one way", test_name, same_way,
+             variant);
+    if (same_way == 0) begin
+      fail("no variant put both fills into one way, so no row write had to wait");
+    end
+    expect_count("forced scrubber reads taken late", stat_forced_late, 0);
+    expect_count("scrubber reads", stat_scrub_reads, 2 * variant);
+  endtask
+
+  // A fault found by the scrubber and a fetch of the same word close to it.
+  // Exactly one of them reports it, and only a report by the fetch refetches.
+  task automatic test_scrub_then_fetch(input bit data_fault);
+    int variant = 0;
+    quick_grants();
+    for (int forced = 1; forced >= 0; forced--) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        addr_t           addr = hot_addr(1, 10 + variant, 3);
+        longint unsigned fetch_reports;
+        longint unsigned scrub_reports;
+        longint unsigned tokens;
+        longint unsigned refetches;
+        longint unsigned reported;
+        cycle_t          accept_cycle;
+        bit              done;
+
+        warm(addr);
+        if (data_fault) begin
+          flip_data(addr, 1, done);
+        end else begin
+          flip_tag(addr, done);
+        end
+        if (!done) begin
+          fail($sformatf("could not locate the way of %h", addr));
+        end
+        fetch_reports = stat_events[EVT_TAG_PARITY] + stat_events[EVT_DATA_SINGLE];
+        scrub_reports = stat_events[EVT_SCRUB_TAG] + stat_events[EVT_SCRUB_DATA];
+        tokens        = tokens_seen;
+        refetches     = stat_fills[RD_CLASS_REFETCH];
+
+        // Scrubber request in step 3, fetch presented in step 3 + offset
+        for (int i = 0; i < 7; i++) begin
+          mln_script_step_t step = '{slot: -1, scrub: '0, fetch: 1'b0, fetch_addr: '0};
+          if (i == 3) begin
+            step.scrub = '{valid: 1'b1, forced: 1'(forced), row: row_of(addr)};
+          end
+          if (i == 3 + offset) begin
+            step.fetch      = 1'b1;
+            step.fetch_addr = addr;
+          end
+          script.push_back(step);
+        end
+        wait_script();
+        wait_idle();
+        tick(int'(SCRUB_WINDOW));
+        accept_cycle  = last_accept_cycle;
+        fetch_reports = stat_events[EVT_TAG_PARITY] + stat_events[EVT_DATA_SINGLE] - fetch_reports;
+        scrub_reports = stat_events[EVT_SCRUB_TAG] + stat_events[EVT_SCRUB_DATA] - scrub_reports;
+        tokens        = tokens_seen - tokens;
+        refetches     = stat_fills[RD_CLASS_REFETCH] - refetches;
+        $display(
+            "%s: forced %0d offset %0d: fetch accepted %0d, scrubber read %0d, %0d fetch and %0d scrubber events, %0d tokens, %0d refetches",
+            test_name, forced, offset, accept_cycle, last_scrub_ack_cycle, fetch_reports,
+            scrub_reports, tokens, refetches);
+        reported = fetch_reports + scrub_reports;
+        expect_count($sformatf("reports of one fault (forced %0d offset %0d)", forced, offset),
+                     reported, 1);
+        expect_count($sformatf("tokens (forced %0d offset %0d)", forced, offset), tokens,
+                     fetch_reports);
+        expect_count($sformatf("refetches (forced %0d offset %0d)", forced, offset), refetches,
+                     fetch_reports);
+        if (accept_cycle > last_scrub_ack_cycle && fetch_reports != 0) begin
+          fail($sformatf(
+               "fetch accepted in cycle %0d, after the scrubber read in cycle %0d, reported the fault again",
+               accept_cycle,
+               last_scrub_ack_cycle
+               ));
+        end
+        fetch(addr);
+        wait_idle();
+        variant++;
+      end
+    end
+  endtask
+
+  // Bad words in two ways of one row, one scrubber read
+  task automatic test_scrub_two_ways();
+    for (int forced = 1; forced >= 0; forced--) begin
+      addr_t           first = hot_addr(0, 50 + forced, 1);
+      addr_t           second = hot_addr(1, 50 + forced, 2);
+      longint unsigned events = stat_events[EVT_SCRUB_DATA];
+      longint unsigned tokens = tokens_seen;
+      bit              done;
+      bit              done_second;
+
+      warm(first);
+      warm(second);
+      flip_data(first, 1, done);
+      flip_data(second, 2, done_second);
+      if (!done || !done_second) begin
+        fail("could not locate the ways of the two lines");
+      end
+      scrub_todo.push_back('{valid: 1'b1, forced: 1'(forced), row: row_of(first)});
+      wait_idle();
+      tick(int'(SCRUB_WINDOW));
+      expect_count($sformatf("EVT_SCRUB_DATA for two bad ways (forced %0d)", forced),
+                   stat_events[EVT_SCRUB_DATA] - events, 2);
+
+      // Both lines were invalidated, so both miss
+      fetch(first);
+      fetch(second);
+      wait_idle();
+      expect_count("tokens", tokens_seen - tokens, 0);
+    end
+  endtask
+
+  // The oldest fetch waits for its fill while the next one is presented
+  task automatic test_ready_wait();
+    addr_t           addr = hot_addr(2, 20, 0);
+    longint unsigned accepted;
+    int              low_cycles = 0;
+    int              slot;
+
+    quick_grants();
+    manual_beats = 1'b1;
+    accepted = stat_accepted;
+    fetch(addr);
+    wait_burst(addr, 0);
+    while (stat_accepted == accepted) begin
+      tick();
+    end
+    tick(2);
+    for (int word = 1; word < 4; word++) begin
+      fetch(addr + addr_t'(word * 8));
+    end
+
+    // No beat for twenty cycles
+    repeat (20) begin
+      @(posedge clk);
+      low_cycles += int'(core_icache_req.valid && !icache_core_ready);
+      @(negedge clk);
+    end
+    slot = slot_of(addr);
+    script_rest(slot);
+    if (slot_of(addr + LINE_BYTES) >= 0) begin
+      script_rest(slot_of(addr + LINE_BYTES));
+    end
+    wait_script();
+    manual_beats = 1'b0;
+    wait_idle();
+    $display("%s: fetch_ready low for %0d of 20 cycles while the miss waited", test_name,
+             low_cycles);
+    expect_count("fetches answered", stat_answered, 4);
+
+    // The line is valid, so the stream runs at one fetch per cycle
+    for (int word = 0; word < 8; word++) begin
+      fetch(addr + addr_t'(word * 8));
+    end
+    wait_idle();
+    expect_count("hits in three cycles after the fill", stat_strict, 8);
+  endtask
+
+  // Data error refetch into the way that the other slot is filling in another
+  // set. The four ways of one set are filled, so some line sits in that way.
+  task automatic test_same_way();
+    int orders[4][6] = '{
+        '{0, 1, 0, 1, 1, 1},
+        '{1, 0, 1, 0, 1, 1},
+        '{1, 1, 0, 0, 1, 1},
+        '{0, 1, 1, 0, 1, 1}
+    };
+    quick_grants();
+    foreach (orders[variant]) begin
+      int                               bad_set = 8 + 2 * variant;
+      addr_t                            other = thrash_addr(4, 40 + 3 * variant, 0);
+      addr_t                            bad = '0;
+      logic            [CACHE_WAYS-1:0] other_ways;
+      longint unsigned                  tokens;
+      longint unsigned                  refetches;
+      int                               slots                                       [2];
+      bit                               done;
+
+      for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+        warm(thrash_addr(tag, bad_set, 3));
+      end
+      warm(other + LINE_BYTES);
+
+      // First row of the other line, so its tag is written
+      manual_beats = 1'b1;
+      fetch(other);
+      wait_burst(other, 0);
+      slots[0] = slot_of(other);
+      script_beat(slots[0]);
+      script_beat(slots[0]);
+      wait_script();
+      other_ways = ways_holding(line_of(other));
+      for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+        if (ways_holding(line_of(thrash_addr(tag, bad_set, 0))) == other_ways) begin
+          bad = thrash_addr(tag, bad_set, 3);
+        end
+      end
+      if ($countones(other_ways) != 1 || bad == '0) begin
+        fail($sformatf("no line of set %0d sits in way %b of the filling line", bad_set, other_ways
+             ));
+        script_rest(slots[0]);
+        wait_script();
+        manual_beats = 1'b0;
+        wait_idle();
+        continue;
+      end
+
+      tokens    = tokens_seen;
+      refetches = stat_fills[RD_CLASS_REFETCH];
+      flip_data(bad, 1, done);
+      fetch(bad);
+      wait_burst(bad, 0);
+      slots[1] = slot_of(bad);
+      for (int i = 0; i < 6; i++) begin
+        script_beat(slots[orders[variant][i]]);
+      end
+      wait_script();
+      manual_beats = 1'b0;
+      wait_idle();
+      expect_count("tokens for one data error refetch", tokens_seen - tokens, 1);
+      expect_count("error refetches", stat_fills[RD_CLASS_REFETCH] - refetches, 1);
+      fetch(bad);
+      fetch(other);
+      wait_idle();
+    end
+  endtask
+
+  // Tag parity error in a set whose other line is still filling, found by a
+  // younger fetch of that filling line
+  task automatic test_parity_inflight();
+    int first_beats[3] = '{1, 2, 3};
+    quick_grants();
+    foreach (first_beats[variant]) begin
+      int              set = 100 + 2 * variant;
+      addr_t           resident = thrash_addr(0, set, 0);
+      addr_t           filling = thrash_addr(1, set, 0);
+      addr_t           younger = filling + addr_t'(variant == 1 ? 40 : 8);
+      longint unsigned tags;
+      longint unsigned tokens;
+      longint unsigned refetches;
+      longint unsigned hits;
+      int              slot;
+      bit              done;
+
+      warm(resident);
+      tags         = stat_events[EVT_TAG_PARITY];
+      tokens       = tokens_seen;
+      refetches    = stat_fills[RD_CLASS_REFETCH];
+
+      manual_beats = 1'b1;
+      fetch(filling);
+      wait_burst(filling, 0);
+      slot = slot_of(filling);
+      flip_tag(resident, done);
+      if (!done) begin
+        fail($sformatf("could not locate the way of %h", resident));
+      end
+      repeat (first_beats[variant]) begin
+        script_beat(slot);
+      end
+      wait_script();
+      fetch(younger);
+      tick(12);
+      script_rest(slot);
+      if (slot_of(filling + LINE_BYTES) >= 0) begin
+        script_rest(slot_of(filling + LINE_BYTES));
+      end
+      wait_script();
+      manual_beats = 1'b0;
+      wait_idle();
+      expect_count("tag parity events", stat_events[EVT_TAG_PARITY] - tags, 1);
+      expect_count("tokens after a tag error on a filling line", tokens_seen - tokens, 0);
+      expect_count("error refetches after a tag error on a filling line",
+                   stat_fills[RD_CLASS_REFETCH] - refetches, 0);
+
+      // The fill brings a fresh copy, and the other line of the set misses
+      hits = stat_strict;
+      tick(4);
+      fetch(filling + 16);
+      wait_idle();
+      expect_count("hits on the filled line", stat_strict - hits, 1);
+      fetch(resident);
+      wait_idle();
+    end
+  endtask
+
+  // Device-region fetch whose set holds a bad tag
+  task automatic test_device_parity();
+    for (int variant = 0; variant < 2; variant++) begin
+      int              set = 60 + variant;
+      addr_t           resident = hot_addr(0, set, 0);
+      addr_t           device = DEVICE_BASE_RESET + addr_t'(set * LINE_BYTES + variant * 24);
+      longint unsigned tags = stat_events[EVT_TAG_PARITY];
+      longint unsigned devices = stat_events[EVT_DEVICE_FETCH];
+      longint unsigned error_rsp = stat_error_rsp;
+      longint unsigned tokens = tokens_seen;
+      longint unsigned reads = stat_fills[RD_CLASS_REFETCH] + stat_fills[RD_CLASS_DEMAND];
+      bit              done;
+
+      warm(resident);
+      reads = stat_fills[RD_CLASS_REFETCH] + stat_fills[RD_CLASS_DEMAND];
+      flip_tag(resident, done);
+      if (!done) begin
+        fail($sformatf("could not locate the way of %h", resident));
+      end
+      fetch(device);
+      wait_idle();
+      tick(int'(FILL_EVENT_WINDOW));
+      expect_count("tag parity events", stat_events[EVT_TAG_PARITY] - tags, 1);
+      expect_count("device fetch events", stat_events[EVT_DEVICE_FETCH] - devices, 1);
+      expect_count("error responses", stat_error_rsp - error_rsp, 1);
+      expect_count("tokens", tokens_seen - tokens, 0);
+      expect_count("fill reads", stat_fills[RD_CLASS_REFETCH] + stat_fills[RD_CLASS_DEMAND] - reads,
+                   0);
+      fetch(resident);
+      wait_idle();
+    end
+  endtask
+
   // ==========================================================================
   // Test selection and end of test
   // ==========================================================================
@@ -2229,6 +3071,10 @@ module mln_icache_tb;
     $display("%s: fills demand %0d refetch %0d prefetch %0d, %0d failed, %0d flips, %0d tokens",
              test_name, stat_fills[RD_CLASS_DEMAND], stat_fills[RD_CLASS_REFETCH],
              stat_fills[RD_CLASS_PREFETCH], stat_fill_errors, stat_flips, tokens_seen);
+    $display("%s: scrubber reads %0d, faults found %0d, forced reads taken late %0d", test_name,
+             stat_scrub_reads, stat_scrub_findings, stat_forced_late);
+    $display("%s: tokens expected %0d, %0d more allowed after fences and resets", test_name,
+             tokens_expected, token_slack);
     $display("%s: events tag %0d single %0d double %0d fill %0d device %0d scrub %0d/%0d",
              test_name, stat_events[EVT_TAG_PARITY], stat_events[EVT_DATA_SINGLE],
              stat_events[EVT_DATA_DOUBLE], stat_events[EVT_FILL_ERROR],
@@ -2271,22 +3117,32 @@ module mln_icache_tb;
 
     start();
     case (test_name)
-      "stream":            test_stream();
-      "fill_errors":       test_fill_errors();
-      "flips":             test_flips();
-      "pressure":          test_pressure();
-      "mixed":             test_mixed();
-      "tag_other_way":     test_tag_other_way();
-      "filling_error":     test_filling_error();
-      "refetch_slverr":    test_refetch_slverr();
-      "refetch_bad_again": test_refetch_bad_again();
-      "fill_vs_fetch":     test_fill_vs_fetch();
-      "device":            test_device();
-      "fence":             test_fence();
-      "reset":             test_reset();
-      "latency":           test_latency();
-      "scrub":             test_scrub();
-      default:             $fatal(1, "FAIL: unknown test %s", test_name);
+      "stream":                test_stream();
+      "fill_errors":           test_fill_errors();
+      "flips":                 test_flips();
+      "pressure":              test_pressure();
+      "mixed":                 test_mixed();
+      "tag_other_way":         test_tag_other_way();
+      "filling_error":         test_filling_error();
+      "refetch_slverr":        test_refetch_slverr();
+      "refetch_bad_again":     test_refetch_bad_again();
+      "fill_vs_fetch":         test_fill_vs_fetch();
+      "device":                test_device();
+      "fence":                 test_fence();
+      "reset":                 test_reset();
+      "latency":               test_latency();
+      "scrub":                 test_scrub();
+      "flips_filling":         test_flips_filling();
+      "scrub_stream":          test_scrub_stream();
+      "forced_scrub":          test_forced_scrub();
+      "scrub_then_fetch_tag":  test_scrub_then_fetch(1'b0);
+      "scrub_then_fetch_data": test_scrub_then_fetch(1'b1);
+      "scrub_two_ways":        test_scrub_two_ways();
+      "ready_wait":            test_ready_wait();
+      "same_way":              test_same_way();
+      "parity_inflight":       test_parity_inflight();
+      "device_parity":         test_device_parity();
+      default:                 $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
   end

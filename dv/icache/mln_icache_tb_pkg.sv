@@ -21,6 +21,9 @@ package mln_icache_tb_pkg;
   localparam cycle_t      FETCH_TIMEOUT     = 3000;
   localparam cycle_t      FILL_EVENT_WINDOW = 8;
   localparam int unsigned ERROR_LIMIT       = 25;
+  localparam cycle_t      SCRUB_WINDOW      = 16;
+  localparam cycle_t      TOKEN_CUT_WINDOW  = 2;
+  localparam cycle_t      SETTLE_CYCLES     = 8;
   localparam addr_t       LINE_BYTES        = 64;
   localparam int unsigned WORDS_PER_LINE    = 8;
   localparam int          REFETCH_ANY_WAY   = -1;
@@ -100,6 +103,34 @@ package mln_icache_tb_pkg;
     cycle_t due_cycle;
     int     way;
   } mln_fill_check_t;
+
+  // One error present in a row when the scrubber read it
+  typedef struct {
+    cycle_t                 ack_cycle;
+    int                     set;
+    int                     row;
+    bit                     is_tag;
+    longint unsigned        word;
+    logic [CACHE_WAYS-1:0]  ways;
+    logic [ECC_CHECK_W-1:0] syndrome;
+    bit                     must_report;
+    bit                     reported;
+    bit                     wiped;
+  } mln_scrub_finding_t;
+
+  // A fault already reported, kept to name the first report of a second one
+  typedef struct {
+    cycle_t report_cycle;
+    bit     by_scrubber;
+  } mln_report_t;
+
+  // One cycle of scripted R beats, scrubber requests and fetches
+  typedef struct {
+    int             slot;
+    mln_scrub_req_t scrub;
+    bit             fetch;
+    addr_t          fetch_addr;
+  } mln_script_step_t;
 
   // ==========================================================================
   // Memory image
