@@ -55,14 +55,23 @@ module mln_axi_master
   // Out of reset
   // ==========================================================================
 
-  // The reset input comes from the reset synchronizer, so it is a clean
-  // register output and gates the readies directly. They rise in the cycle
-  // the block leaves reset.
-  logic active;
+  // RREADY and BREADY must be high in the first cycle after reset, so they
+  // stay on the reset net, which is a register output of the synchronizer.
+  // The internal gating comes from a local flop to keep the reset tree off
+  // the grant and write paths. It opens a cycle later, which no pair can see
+  // because every pair is still in its own reset then.
+  logic active_q;
 
-  assign active        = rst_ni;
-  assign axi_r_ready_o = active;
-  assign axi_b_ready_o = active;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign axi_r_ready_o = rst_ni;
+  assign axi_b_ready_o = rst_ni;
 
   // ==========================================================================
   // AR register
@@ -74,9 +83,12 @@ module mln_axi_master
   logic        ar_en;
   logic        rd_is_fill;
 
-  assign axi_arb_ar_free_o = active && (!ar_q.valid || axi_ar_ready_i);
+  // The register loads whenever it is free, with or without a read, so the
+  // grant reaches only the payload and not the enable. The payload of an
+  // empty register is not defined.
+  assign axi_arb_ar_free_o = active_q && (!ar_q.valid || axi_ar_ready_i);
   assign ar_load           = axi_arb_ar_free_o && arb_axi_rd_i.valid;
-  assign ar_en             = ar_load || (ar_q.valid && axi_ar_ready_i);
+  assign ar_en             = axi_arb_ar_free_o;
   assign rd_is_fill        = arb_axi_rd_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV);
 
   always_comb begin
@@ -146,7 +158,7 @@ module mln_axi_master
   logic                        wr_accept;
   mln_wr_req_t                 wr_store;
 
-  assign wr_can_accept = active && (!axi_aw_o.valid || axi_aw_ready_i) &&
+  assign wr_can_accept = active_q && (!axi_aw_o.valid || axi_aw_ready_i) &&
                          (!axi_w_o.valid || axi_w_ready_i);
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_wr_ready
@@ -222,8 +234,10 @@ module mln_axi_master
     w_d.last   = 1'b1;
   end
 
-  assign aw_en = wr_accept || (aw_q.valid && axi_aw_ready_i);
-  assign w_en  = wr_accept || (w_q.valid && axi_w_ready_i);
+  // As for AR, both registers load whenever they are free, so the accept
+  // drives only their valid bits
+  assign aw_en = !aw_q.valid || axi_aw_ready_i;
+  assign w_en  = !w_q.valid || axi_w_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

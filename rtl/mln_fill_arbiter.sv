@@ -53,15 +53,32 @@ module mln_fill_arbiter
   // Helpers
   // ==========================================================================
 
-  // First set bit of mask in round-robin order after pointer, pointer last
-  function automatic logic [PAIR_W-1:0] first_after(input logic [NUM_PAIRS-1:0] mask,
-                                                    input logic [PAIR_W-1:0] pointer);
-    logic [PAIR_W-1:0] index;
-    first_after = pointer;
-    for (int unsigned step = NUM_PAIRS; step >= 1; step--) begin
-      index = pointer + PAIR_W'(step);
-      if (mask[index]) begin
-        first_after = index;
+  function automatic logic [NUM_PAIRS-1:0] lowest_set(input logic [NUM_PAIRS-1:0] mask);
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      lowest_set[pair] = mask[pair] && !seen;
+      seen             = seen || mask[pair];
+    end
+  endfunction
+
+  // First set bit of mask in round-robin order after the pointer, the pointer
+  // last, as a one-hot vector (zero when mask is empty). The pointer is given
+  // as the pairs above it, so only the mask is late.
+  function automatic logic [NUM_PAIRS-1:0] first_after(input logic [NUM_PAIRS-1:0] mask,
+                                                       input logic [NUM_PAIRS-1:0] above);
+    if ((mask & above) != '0) begin
+      first_after = lowest_set(mask & above);
+    end else begin
+      first_after = lowest_set(mask);
+    end
+  endfunction
+
+  function automatic logic [PAIR_W-1:0] encode(input logic [NUM_PAIRS-1:0] onehot);
+    encode = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (onehot[pair]) begin
+        encode = encode | PAIR_W'(pair);
       end
     end
   endfunction
@@ -73,14 +90,32 @@ module mln_fill_arbiter
     end
   endfunction
 
+  // Issue fields of the pair in onehot, all zero when onehot is empty
+  function automatic mln_rd_issue_t issue_of(input logic [NUM_PAIRS-1:0] onehot,
+                                             input logic [NUM_PAIRS-1:0][SRC_W-1:0] source,
+                                             input mln_rd_req_t [NUM_PAIRS-1:0] choice);
+    mln_rd_issue_t candidate;
+    issue_of = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      candidate      = '0;
+      candidate.id   = {PAIR_W'(pair), source[pair]};
+      candidate.size = choice[pair].size;
+      candidate.addr = choice[pair].addr;
+      if (onehot[pair]) begin
+        issue_of = issue_of | candidate;
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Source choice inside each pair
   // ==========================================================================
 
   // Device load first, then the fill slots by class, slot 0 on a tie
-  logic        [NUM_PAIRS-1:0]            pair_request;
-  logic        [NUM_PAIRS-1:0][SRC_W-1:0] pair_source;
-  mln_rd_req_t [NUM_PAIRS-1:0]            pair_choice;
+  logic        [NUM_PAIRS-1:0]               pair_request;
+  logic        [NUM_PAIRS-1:0][   SRC_W-1:0] pair_source;
+  logic        [NUM_PAIRS-1:0][RD_SRC_N-1:0] pair_source_onehot;
+  mln_rd_req_t [NUM_PAIRS-1:0]               pair_choice;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_source
     logic          fill0_valid;
@@ -98,6 +133,7 @@ module mln_fill_arbiter
     assign fill1_first  = fill1_valid && (!fill0_valid || (fill1_class < fill0_class));
 
     always_comb begin
+      pair_source_onehot[p] = '0;
       if (device_valid) begin
         pair_source[p] = SRC_W'(RD_KIND_DEV);
         pair_choice[p] = pair_arb_rd_req_i[p][RD_KIND_DEV];
@@ -108,6 +144,7 @@ module mln_fill_arbiter
         pair_source[p] = SRC_W'(RD_KIND_FILL0);
         pair_choice[p] = pair_arb_rd_req_i[p][RD_KIND_FILL0];
       end
+      pair_source_onehot[p][pair_source[p]] = 1'b1;
     end
 
     assign pair_request[p] = pair_arb_run_i[p] && (fill0_valid || fill1_valid || device_valid);
@@ -189,13 +226,26 @@ module mln_fill_arbiter
   // Weighted round-robin choice
   // ==========================================================================
 
-  logic [ PAIR_W-1:0] pointer_q;
-  logic [BURST_W-1:0] burst_q;
-  logic               keep_pointer;
-  logic [ PAIR_W-1:0] weighted_pair;
+  logic [   PAIR_W-1:0] pointer_q;
+  logic [NUM_PAIRS-1:0] pointer_onehot;
+  logic [NUM_PAIRS-1:0] pointer_above;
+  logic [  BURST_W-1:0] burst_q;
+  logic                 burst_left;
+  logic                 keep_pointer;
+  logic [NUM_PAIRS-1:0] next_in_turn;
+  logic [NUM_PAIRS-1:0] weighted_onehot;
 
-  assign keep_pointer  = normal_request[pointer_q] && (burst_q < cfg_i.weight[pointer_q]);
-  assign weighted_pair = keep_pointer ? pointer_q : first_after(normal_request, pointer_q);
+  always_comb begin
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      pointer_onehot[pair] = PAIR_W'(pair) == pointer_q;
+      pointer_above[pair]  = PAIR_W'(pair) > pointer_q;
+    end
+  end
+
+  assign burst_left      = burst_q < cfg_i.weight[pointer_q];
+  assign keep_pointer    = ((normal_request & pointer_onehot) != '0) && burst_left;
+  assign next_in_turn    = first_after(normal_request, pointer_above);
+  assign weighted_onehot = keep_pointer ? pointer_onehot : next_in_turn;
 
   // ==========================================================================
   // Deadline override
@@ -206,9 +256,9 @@ module mln_fill_arbiter
 
   // Level k holds the waiting pairs with slack k or less (wait 3 - k or more)
   logic [SLACK_LEVELS-1:0][NUM_PAIRS-1:0] slack_level;
-  logic [   NUM_PAIRS-1:0]                others;
+  logic [   NUM_PAIRS-1:0]                feasible;
   logic                                   weighted_feasible;
-  logic [      PAIR_W-1:0]                deadline_pair;
+  logic [   NUM_PAIRS-1:0]                deadline_onehot;
 
   always_comb begin
     for (int unsigned level = 0; level < SLACK_LEVELS; level++) begin
@@ -219,33 +269,33 @@ module mln_fill_arbiter
     end
   end
 
+  // Candidate c is feasible while at most k of the other waiting pairs have
+  // slack k or less, for k = 0, 1 and 2. All four candidates are evaluated in
+  // parallel, so the weighted choice only selects a finished result.
+  logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] others;
+
   always_comb begin
-    others                = normal_request;
-    others[weighted_pair] = 1'b0;
+    for (int unsigned candidate = 0; candidate < NUM_PAIRS; candidate++) begin
+      others[candidate] = normal_request;
+      others[candidate][candidate] = 1'b0;
+      feasible[candidate] = ((slack_level[0] & others[candidate]) == '0) &&
+        (count_ones(slack_level[1] & others[candidate]) <= 3'd1) &&
+        (count_ones(slack_level[2] & others[candidate]) <= 3'd2);
+    end
   end
 
-  // The choice is feasible while at most k other waiting pairs have slack k
-  // or less, for k = 0, 1 and 2
-  logic [2:0] urgent_slack0;
-  logic [2:0] urgent_slack1;
-  logic [2:0] urgent_slack2;
-
-  assign urgent_slack0 = count_ones(slack_level[0] & others);
-  assign urgent_slack1 = count_ones(slack_level[1] & others);
-  assign urgent_slack2 = count_ones(slack_level[2] & others);
-  assign weighted_feasible = (urgent_slack0 == 3'd0) && (urgent_slack1 <= 3'd1) &&
-                             (urgent_slack2 <= 3'd2);
+  assign weighted_feasible = (weighted_onehot & feasible) != '0;
 
   // Least slack first, ties in round-robin order
   always_comb begin
     if (slack_level[0] != '0) begin
-      deadline_pair = first_after(slack_level[0], pointer_q);
+      deadline_onehot = first_after(slack_level[0], pointer_above);
     end else if (slack_level[1] != '0) begin
-      deadline_pair = first_after(slack_level[1], pointer_q);
+      deadline_onehot = first_after(slack_level[1], pointer_above);
     end else if (slack_level[2] != '0) begin
-      deadline_pair = first_after(slack_level[2], pointer_q);
+      deadline_onehot = first_after(slack_level[2], pointer_above);
     end else begin
-      deadline_pair = first_after(slack_level[3], pointer_q);
+      deadline_onehot = first_after(slack_level[3], pointer_above);
     end
   end
 
@@ -253,50 +303,66 @@ module mln_fill_arbiter
   // Grant
   // ==========================================================================
 
-  logic              grant_valid;
-  logic [PAIR_W-1:0] grant_pair;
-  logic [ SRC_W-1:0] grant_source;
+  logic                 grant_valid;
+  logic [NUM_PAIRS-1:0] demoted_onehot;
+  logic [NUM_PAIRS-1:0] choice_onehot;
+  logic [   PAIR_W-1:0] grant_pair;
 
-  assign grant_valid = axi_arb_ar_free_i && (any_normal || any_demoted);
+  assign grant_valid    = axi_arb_ar_free_i && (any_normal || any_demoted);
+  assign demoted_onehot = first_after(demoted_request, pointer_above);
 
   always_comb begin
     if (!any_normal) begin
-      grant_pair = first_after(demoted_request, pointer_q);
+      choice_onehot = demoted_onehot;
     end else if (weighted_feasible) begin
-      grant_pair = weighted_pair;
+      choice_onehot = weighted_onehot;
     end else begin
-      grant_pair = deadline_pair;
+      choice_onehot = deadline_onehot;
     end
   end
 
-  assign grant_source = pair_source[grant_pair];
+  assign grant_pair        = encode(choice_onehot);
+  assign grant_pair_onehot = grant_valid ? choice_onehot : '0;
 
-  always_comb begin
-    grant_pair_onehot                          = '0;
-    grant_pair_onehot[grant_pair]              = grant_valid;
-
-    arb_pair_grant_o                           = '0;
-    arb_pair_grant_o[grant_pair][grant_source] = grant_valid;
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_grant
+    assign arb_pair_grant_o[p] = grant_pair_onehot[p] ? pair_source_onehot[p] : '0;
   end
 
-  assign arb_axi_rd_o.valid = grant_valid;
-  assign arb_axi_rd_o.id    = {grant_pair, grant_source};
-  assign arb_axi_rd_o.size  = pair_choice[grant_pair].size;
-  assign arb_axi_rd_o.addr  = pair_choice[grant_pair].addr;
+  // The issue fields of the three candidates are formed in parallel and
+  // selected last, so the wide address select waits only for the final
+  // choice between them.
+  mln_rd_issue_t demoted_issue;
+  mln_rd_issue_t weighted_issue;
+  mln_rd_issue_t deadline_issue;
+
+  always_comb begin
+    demoted_issue  = issue_of(demoted_onehot, pair_source, pair_choice);
+    weighted_issue = issue_of(weighted_onehot, pair_source, pair_choice);
+    deadline_issue = issue_of(deadline_onehot, pair_source, pair_choice);
+  end
+
+  always_comb begin
+    if (!any_normal) begin
+      arb_axi_rd_o = demoted_issue;
+    end else if (weighted_feasible) begin
+      arb_axi_rd_o = weighted_issue;
+    end else begin
+      arb_axi_rd_o = deadline_issue;
+    end
+    arb_axi_rd_o.valid = grant_valid;
+  end
 
   // ==========================================================================
   // Pointer and burst
   // ==========================================================================
 
   logic               pointer_en;
-  logic [ PAIR_W-1:0] pointer_d;
   logic [BURST_W-1:0] burst_d;
 
   assign pointer_en = grant_valid;
-  assign pointer_d  = grant_pair;
 
   always_comb begin
-    if (grant_pair != pointer_q) begin
+    if ((choice_onehot & pointer_onehot) == '0) begin
       burst_d = BURST_W'(1);
     end else if (burst_q != '1) begin
       burst_d = burst_q + 1'b1;
@@ -311,7 +377,7 @@ module mln_fill_arbiter
       pointer_q <= PAIR_W'(NUM_PAIRS - 1);
       burst_q   <= '1;
     end else if (pointer_en) begin
-      pointer_q <= pointer_d;
+      pointer_q <= grant_pair;
       burst_q   <= burst_d;
     end
   end

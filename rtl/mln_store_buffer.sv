@@ -62,6 +62,7 @@ module mln_store_buffer
   logic          [SB_PTR_W-1:0] verify_q;
   logic          [SB_PTR_W-1:0] tail_q;
   logic                         load_busy_q;
+  logic                         load_request_q;
 
   logic          [SB_IDX_W-1:0] head_idx;
   logic          [SB_IDX_W-1:0] issue_idx;
@@ -111,7 +112,7 @@ module mln_store_buffer
   assign store_valid = has_verified && !issue_entry.load && !load_busy_q;
   assign store_issue = store_valid && axi_sb_wr_ready_i;
 
-  assign load_valid = has_verified && issue_entry.load && (issue_q == head_q) && ctrl_sb_run_i;
+  assign load_valid = load_request_q && ctrl_sb_run_i;
   assign load_issue = load_valid && arb_sb_grant_i;
 
   assign store_done = axi_sb_wr_rsp_i.valid && (head_q != issue_q) && !head_entry.load;
@@ -217,12 +218,48 @@ module mln_store_buffer
   // Device load
   // ==========================================================================
 
+  // The request to the arbiter comes from flops, because the entry read by
+  // the issue pointer is too slow to start the grant path. The flop holds the
+  // next cycle's request: a verified load at the issue pointer with no older
+  // store left. A fence drops it, and so does its own grant. A store issued in
+  // this cycle is still unanswered in the next, so it needs no term here.
+  logic                   load_request_d;
+  logic                   next_has_verified;
+  logic                   next_issue_is_head;
+  mln_size_e              load_size_q;
+  logic      [ADDR_W-1:0] load_addr_q;
+
+  assign next_has_verified = issue_q != (verify_q + SB_PTR_W'(verify));
+  assign next_issue_is_head = issue_q == (head_q + SB_PTR_W'(store_done || load_done));
+
+  assign load_request_d = !ctrl_sb_fence_i && !load_issue && next_has_verified &&
+                          next_issue_is_head && issue_entry.load;
+
+  // Address and size are taken when the load is verified, off the issue
+  // pointer's read. Only one load waits verified at a time, since nothing
+  // behind an unanswered load is verified.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_request_q <= 1'b0;
+      load_size_q    <= SIZE_1;
+      load_addr_q    <= '0;
+    end else if (ctrl_sb_clear_i) begin
+      load_request_q <= 1'b0;
+    end else begin
+      load_request_q <= load_request_d;
+      if (verify && entry_q[verify_idx].load) begin
+        load_size_q <= entry_q[verify_idx].size;
+        load_addr_q <= entry_q[verify_idx].addr;
+      end
+    end
+  end
+
   always_comb begin
     sb_arb_rd_req_o       = '0;
     sb_arb_rd_req_o.valid = load_valid;
     sb_arb_rd_req_o.cls   = RD_CLASS_DEVICE;
-    sb_arb_rd_req_o.size  = issue_entry.size;
-    sb_arb_rd_req_o.addr  = issue_entry.addr;
+    sb_arb_rd_req_o.size  = load_size_q;
+    sb_arb_rd_req_o.addr  = load_addr_q;
   end
 
   // Lane select, shift and zero extension of the returned beat
@@ -332,26 +369,37 @@ module mln_store_buffer
   // ==========================================================================
 
   // A store error and a load beat never meet, because stores hold while a
-  // load is out.
-  mln_event_t event_q;
+  // load is out. The address is registered every cycle and gated at the
+  // output, so the response decode, which comes late from the R and B
+  // channels, drives only the valid and kind flops.
+  logic                    store_error_event;
+  logic                    load_error_event;
+  logic                    event_valid_q;
+  mln_event_e              event_kind_q;
+  logic       [ADDR_W-1:0] event_addr_q;
+
+  assign store_error_event = store_done && axi_sb_wr_rsp_i.resp[1];
+  assign load_error_event  = load_done && load_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q <= '0;
+      event_valid_q <= 1'b0;
+      event_kind_q  <= EVT_NONE;
+      event_addr_q  <= '0;
     end else begin
-      event_q <= '0;
-      if (store_done && axi_sb_wr_rsp_i.resp[1]) begin
-        event_q.valid <= 1'b1;
-        event_q.kind  <= EVT_STORE_ERROR;
-        event_q.addr  <= head_entry.addr;
-      end else if (load_done && load_error) begin
-        event_q.valid <= 1'b1;
-        event_q.kind  <= EVT_LOAD_ERROR;
-        event_q.addr  <= head_entry.addr;
-      end
+      event_valid_q <= store_error_event || load_error_event;
+      event_kind_q  <= store_error_event ? EVT_STORE_ERROR : EVT_LOAD_ERROR;
+      event_addr_q  <= head_entry.addr;
     end
   end
 
-  assign sb_fcu_event_o = event_q;
+  always_comb begin
+    sb_fcu_event_o       = '0;
+    sb_fcu_event_o.valid = event_valid_q;
+    if (event_valid_q) begin
+      sb_fcu_event_o.kind = event_kind_q;
+      sb_fcu_event_o.addr = event_addr_q;
+    end
+  end
 
 endmodule

@@ -121,6 +121,17 @@ module mln_store_buffer_checker
         && (entry_q[issue_idx].state == SB_VERIFIED) && entry_q[issue_idx].load)
   else $error("device load requested outside RUN, unverified or ahead of a store");
 
+  // The request is registered, so check it against the entry in both ways
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_sb_run_i && (issue_q == head_q) && (issue_q != verify_q) && entry_q[issue_idx].load
+        |-> sb_arb_rd_req_o.valid)
+  else $error("verified device load at the head not requested");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_arb_rd_req_o.valid |-> (sb_arb_rd_req_o.addr == entry_q[issue_idx].addr)
+        && (sb_arb_rd_req_o.size == entry_q[issue_idx].size))
+  else $error("device load request differs from its entry");
+
   // Store order: each store leaves with a younger allocation number than the
   // store before it. Numbers wrap at 256, so only the forward distance counts.
   logic [7:0] alloc_number_q;

@@ -37,18 +37,29 @@ module mln_token_bucket #(
   // ==========================================================================
 
   logic                below;
-  logic                refill_due;
+  logic                refill_due_q;
+  logic                refill_due_d;
   logic                refill;
 
-  assign below      = spent_q != '0;
-  assign refill_due = ({1'b0, period_count_q} + 1'b1) >= {1'b0, period_i};
-  assign refill     = below && refill_due;
+  assign below  = spent_q != '0;
+  assign refill = below && refill_due_q;
 
   always_comb begin
     if (!below || refill) begin
       period_count_d = '0;
     end else begin
       period_count_d = period_count_q + 1'b1;
+    end
+  end
+
+  // The period compare is made a cycle early on the next count, so the
+  // 17-bit compare is off the path into spent_q. A new period therefore
+  // takes effect one cycle after it is written.
+  always_comb begin
+    if (!below || refill) begin
+      refill_due_d = period_i[PERIOD_W-1:1] == '0;
+    end else begin
+      refill_due_d = ({1'b0, period_count_q} + (PERIOD_W + 1)'(2'd2)) >= {1'b0, period_i};
     end
   end
 
@@ -84,14 +95,17 @@ module mln_token_bucket #(
     if (!rst_ni) begin
       spent_q        <= '0;
       period_count_q <= '0;
+      refill_due_q   <= 1'b0;
       overdraw_q     <= 1'b0;
     end else if (clear_i) begin
       spent_q        <= '0;
       period_count_q <= '0;
+      refill_due_q   <= 1'b0;
       overdraw_q     <= 1'b0;
     end else begin
       spent_q        <= spent_d;
       period_count_q <= period_count_d;
+      refill_due_q   <= refill_due_d;
       overdraw_q     <= overdraw_d;
     end
   end

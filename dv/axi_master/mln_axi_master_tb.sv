@@ -600,15 +600,20 @@ module mln_axi_master_tb;
     for (int n = 0; n < cycles; n++) begin
       if (with_resets && $urandom_range(0, 799) == 0) begin
         apply_reset($urandom_range(1, 4));
-        // A read and a store offered in the first cycle after reset are taken
+        // RREADY and BREADY are high from the first cycle after reset, which
+        // every step checks. A read and a store offered then are taken in the
+        // second cycle, when the pairs of the block are still in reset.
         load_stores(40);
         store_percent = 100;
         issue_percent = 100;
         stores_before = stores_total;
         reads_before  = reads_issued;
         step();
-        check("no store taken in the first cycle after reset", stores_total == stores_before + 1);
-        check("no read issued in the first cycle after reset", reads_issued == reads_before + 1);
+        check("store taken in the first cycle after reset", stores_total == stores_before);
+        check("read issued in the first cycle after reset", reads_issued == reads_before);
+        step();
+        check("no store taken in the second cycle after reset", stores_total == stores_before + 1);
+        check("no read issued in the second cycle after reset", reads_issued == reads_before + 1);
         resets_done++;
         set_knobs(60, 50);
       end
