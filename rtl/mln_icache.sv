@@ -48,6 +48,7 @@ module mln_icache
   logic                                                       row_pending_any;
   logic                                                       row_urgent;
   logic                                                       array_free;
+  logic                                                       lookup_open;
   logic                                                       pipe_open;
   logic                                                       fetch_open;
   logic                                                       pipe_busy;
@@ -56,6 +57,10 @@ module mln_icache
   logic                                                       probe_go;
   logic                                                       replay_go;
   logic                                                       fetch_go;
+  logic                                                       probe_read;
+  logic                                                       replay_read;
+  logic                                                       fetch_room;
+  logic                                                       fetch_read;
   logic                                                       scrub_unforced;
   logic                                                       scrub_go;
   logic                                                       data_read;
@@ -68,6 +73,9 @@ module mln_icache
   logic                    [ CACHE_WAYS-1:0][   ROW_BITS-1:0] data_rdata;
   logic                    [ CACHE_SETS-1:0][ CACHE_WAYS-1:0] valid_q;
   logic                    [ CACHE_SETS-1:0][     PLRU_W-1:0] plru_q;
+  mln_icache_valid_upd_t                                      valid_upd_next;
+  mln_icache_valid_upd_t                                      valid_upd_q;
+  mln_icache_plru_upd_t                                       plru_upd_q;
 
   // Next-line probe
   logic                                                       probe_valid_q;
@@ -78,7 +86,9 @@ module mln_icache
   logic                    [     ADDR_W-1:0]                  pipe_f1_addr;
   logic                    [TRACK_IDX_W-1:0]                  pipe_f1_idx;
   logic                    [      SET_W-1:0]                  pipe_f2_set;
-  logic                    [      SET_W-1:0]                  pipe_f3_set;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid_next;
+  logic                    [     PLRU_W-1:0]                  pipe_f2_plru_next;
   logic                                                       pipe_deliver;
   logic                                                       pipe_deliver_error;
   logic                    [       XLEN-1:0]                  pipe_deliver_data;
@@ -101,12 +111,16 @@ module mln_icache
   logic                                                       pipe_f2_lookup;
   logic                                                       pipe_f2_fetch;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f2_match;
+  logic                                                       pipe_f3_lookup;
   logic                                                       pipe_f3_fetch;
   logic                    [TRACK_IDX_W-1:0]                  pipe_f3_idx;
+  logic                    [      SET_W-1:0]                  pipe_f3_set;
   logic                    [     ADDR_W-1:0]                  pipe_f3_addr;
   logic                                                       pipe_f3_hit;
   logic                    [ ECC_CODE_W-1:0]                  pipe_f3_code;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f3_parity;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f3_valid;
+  logic                    [     PLRU_W-1:0]                  pipe_f3_plru;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Replay queue
@@ -152,6 +166,7 @@ module mln_icache
   logic                    [      SET_W-1:0]                  scrub_f3_set;
   logic                    [ CACHE_WAYS-1:0]                  scrub_f2_touch;
   logic                    [ CACHE_WAYS-1:0]                  scrub_f3_touch;
+  logic                    [ CACHE_WAYS-1:0]                  scrub_f3_valid;
   mln_icache_valid_upd_t                                      scrub_valid_upd;
   mln_event_t                                                 scrub_event;
 
@@ -187,7 +202,8 @@ module mln_icache
   assign scrub_forced   = scrub_valid && scrub_icache_req_i.forced && !row_urgent;
   assign write_go       = !scrub_forced && row_pending_any;
   assign array_free     = rst_ni && !scrub_forced && !row_pending_any;
-  assign pipe_open      = array_free && ctrl_icache_run_i && !kill;
+  assign lookup_open    = array_free && ctrl_icache_run_i;
+  assign pipe_open      = lookup_open && !kill;
   assign probe_go       = pipe_open && probe_valid_q;
   assign replay_go      = pipe_open && !probe_valid_q && replay_issue_valid;
   assign fetch_open     = pipe_open && !probe_valid_q && replay_accept_ok;
@@ -195,6 +211,13 @@ module mln_icache
   assign pipe_busy      = probe_go || replay_go || fetch_go;
   assign scrub_unforced = array_free && scrub_valid && !scrub_icache_req_i.forced && !pipe_busy;
   assign scrub_go       = scrub_forced || scrub_unforced;
+
+  // Lookup reads of the arrays leave out the kill, which arrives late through
+  // a wide buffer tree. A read started in a kill cycle is dropped in F2.
+  assign probe_read     = lookup_open && probe_valid_q;
+  assign replay_read    = lookup_open && !probe_valid_q && replay_issue_valid;
+  assign fetch_room     = lookup_open && !probe_valid_q && replay_accept_ok;
+  assign fetch_read     = fetch_room && !ctrl_icache_block_i && core_icache_req_i.valid;
 
   // Slots filling the same way in different sets share its macros, so the row
   // that has waited goes first, else slot 0.
@@ -210,23 +233,24 @@ module mln_icache
   end
 
   always_comb begin
-    pipe_f1_op   = OP_NONE;
+    pipe_f1_op = OP_NONE;
+    if (fetch_go || replay_go) pipe_f1_op = OP_FETCH;
+    else if (probe_go) pipe_f1_op = OP_PROBE;
+  end
+
+  always_comb begin
     pipe_f1_addr = core_icache_req_i.addr;
     pipe_f1_idx  = replay_tail_idx;
-    if (fetch_go) begin
-      pipe_f1_op = OP_FETCH;
-    end else if (replay_go) begin
-      pipe_f1_op   = OP_FETCH;
+    if (replay_read) begin
       pipe_f1_addr = replay_issue_addr;
       pipe_f1_idx  = replay_issue_idx;
-    end else if (probe_go) begin
-      pipe_f1_op   = OP_PROBE;
+    end else if (probe_read) begin
       pipe_f1_addr = {probe_line_q, {LINE_OFFSET_W{1'b0}}};
     end
   end
 
-  assign data_read = fetch_go || replay_go || scrub_go;
-  assign tag_read  = fetch_go || replay_go || probe_go || scrub_go;
+  assign data_read = fetch_read || replay_read || scrub_go;
+  assign tag_read  = fetch_read || replay_read || probe_read || scrub_go;
   assign array_row = scrub_go ? scrub_icache_req_i.row : row_of(pipe_f1_addr);
   assign array_set = array_row[ROW_IDX_W-1:1];
 
@@ -247,17 +271,28 @@ module mln_icache
     logic [  ROW_IDX_W-1:0] data_addr;
     logic [      SET_W-1:0] tag_addr;
 
+    logic [ FILL_SLOTS-1:0] slot_writes;
+
+    // At most one slot writes a way. The address picks the writer from the
+    // highest slot and the data from the lowest, so the two selects differ
+    // and the wide data mux stays off the macro address path.
     always_comb begin
-      row_write_go    = 1'b0;
-      tag_write_go    = 1'b0;
-      write_row       = slot_row_write[0].row;
-      write_tag_entry = slot_row_write[0].tag_entry;
-      write_data      = slot_row_write[0].data;
+      row_write_go = 1'b0;
+      tag_write_go = 1'b0;
+      write_row    = slot_row_write[0].row;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        if (slot_write_go[s] && slot_row_write[s].way == WAY_W'(WAY)) begin
-          row_write_go    = 1'b1;
-          tag_write_go    = slot_row_write[s].tag_write;
-          write_row       = slot_row_write[s].row;
+        slot_writes[s] = slot_write_go[s] && slot_row_write[s].way == WAY_W'(WAY);
+        row_write_go |= slot_writes[s];
+        tag_write_go |= slot_writes[s] && slot_row_write[s].tag_write;
+        if (slot_writes[s]) write_row = slot_row_write[s].row;
+      end
+    end
+
+    always_comb begin
+      write_tag_entry = slot_row_write[FILL_SLOTS-1].tag_entry;
+      write_data      = slot_row_write[FILL_SLOTS-1].data;
+      for (int s = FILL_SLOTS - 2; s >= 0; s--) begin
+        if (slot_writes[s]) begin
           write_tag_entry = slot_row_write[s].tag_entry;
           write_data      = slot_row_write[s].data;
         end
@@ -307,10 +342,25 @@ module mln_icache
     end
   end
 
-  function automatic logic [CACHE_WAYS-1:0] upd_ways(input mln_icache_valid_upd_t upd,
-                                                     input logic [SET_W-1:0] set);
-    return (upd.valid && upd.set == set) ? upd.ways : '0;
-  endfunction
+  // The pipe update is registered and written one cycle after the F3
+  // decision, to keep the decode of 128 sets off the decision path. A way
+  // that a fill completes in the decision cycle is taken out of the clear.
+  always_comb begin
+    valid_upd_next = pipe_valid_upd;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      valid_upd_next.ways &= ~upd_ways(fill_valid_upd[s], pipe_valid_upd.set);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_upd_q <= '0;
+      plru_upd_q  <= '0;
+    end else begin
+      valid_upd_q <= valid_upd_next;
+      plru_upd_q  <= pipe_plru_upd;
+    end
+  end
 
   logic [CACHE_SETS-1:0]                 valid_en;
   logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_next;
@@ -321,14 +371,14 @@ module mln_icache
     for (int unsigned i = 0; i < CACHE_SETS; i++) begin
       logic [CACHE_WAYS-1:0] clear_ways;
       logic [CACHE_WAYS-1:0] set_ways;
-      clear_ways = upd_ways(pipe_valid_upd, SET_W'(i)) | upd_ways(scrub_valid_upd, SET_W'(i));
+      clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_valid_upd, SET_W'(i));
       set_ways   = '0;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
         set_ways |= upd_ways(fill_valid_upd[s], SET_W'(i));
       end
       valid_en[i] = ctrl_icache_clear_i || (|clear_ways) || (|set_ways);
       valid_next[i] = ctrl_icache_clear_i ? '0 : ((valid_q[i] & ~clear_ways) | set_ways);
-      plru_en[i] = ctrl_icache_clear_i || (pipe_plru_upd.valid && pipe_plru_upd.set == SET_W'(i));
+      plru_en[i] = ctrl_icache_clear_i || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
     end
   end
 
@@ -339,27 +389,45 @@ module mln_icache
     end else begin
       for (int unsigned i = 0; i < CACHE_SETS; i++) begin
         if (valid_en[i]) valid_q[i] <= valid_next[i];
-        if (plru_en[i]) plru_q[i] <= ctrl_icache_clear_i ? '0 : pipe_plru_upd.bits;
+        if (plru_en[i]) plru_q[i] <= ctrl_icache_clear_i ? '0 : plru_upd_q.bits;
       end
     end
   end
+
+  // Set reads
+  // Every read takes the registered pipe update as written. The F2 read also
+  // takes the scrub and fill updates of this cycle, so F3 gets the set as it
+  // will be. Only registered set indices are compared. A pair clear is left
+  // out because it also kills the lookup.
+  always_comb begin
+    logic [CACHE_WAYS-1:0] set_ways;
+    set_ways = '0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      set_ways |= upd_ways(fill_valid_upd[s], pipe_f2_set);
+    end
+    pipe_f2_valid      = valid_q[pipe_f2_set] & ~upd_ways(valid_upd_q, pipe_f2_set);
+    pipe_f2_valid_next = (pipe_f2_valid & ~upd_ways(scrub_valid_upd, pipe_f2_set)) | set_ways;
+    pipe_f2_plru_next  = plru_q[pipe_f2_set];
+    if (plru_upd_q.valid && plru_upd_q.set == pipe_f2_set) pipe_f2_plru_next = plru_upd_q.bits;
+  end
+
+  assign scrub_f3_valid = valid_q[scrub_f3_set] & ~upd_ways(valid_upd_q, scrub_f3_set);
 
   // ==========================================================================
   // Next-line probe
   // ==========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      probe_valid_q <= 1'b0;
-      probe_line_q  <= '0;
-    end else if (kill) begin
-      probe_valid_q <= 1'b0;
-    end else if (pipe_probe) begin
-      probe_valid_q <= 1'b1;
-      probe_line_q  <= pipe_probe_line;
-    end else if (probe_go) begin
-      probe_valid_q <= 1'b0;
-    end
+    if (!rst_ni) probe_valid_q <= 1'b0;
+    else if (kill) probe_valid_q <= 1'b0;
+    else if (pipe_probe) probe_valid_q <= 1'b1;
+    else if (probe_go) probe_valid_q <= 1'b0;
+  end
+
+  // The probe request leaves out the kill, which clears the valid bit above
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) probe_line_q <= '0;
+    else if (pipe_probe) probe_line_q <= pipe_probe_line;
   end
 
   // ==========================================================================
@@ -378,10 +446,12 @@ module mln_icache
       .tag_rdata_i      (tag_rdata),
       .data_rdata_i     (data_rdata),
       .f2_set_o         (pipe_f2_set),
-      .f2_valid_i       (valid_q[pipe_f2_set]),
+      .f2_valid_i       (pipe_f2_valid),
+      .f2_valid_next_i  (pipe_f2_valid_next),
+      .f2_plru_next_i   (pipe_f2_plru_next),
       .f3_set_o         (pipe_f3_set),
-      .f3_valid_i       (valid_q[pipe_f3_set]),
-      .f3_plru_i        (plru_q[pipe_f3_set]),
+      .last_valid_upd_i (valid_upd_q),
+      .last_plru_upd_i  (plru_upd_q),
       .slot_i           (slot_status),
       .head_refetch_i   (replay_head_entry.refetch),
       .head_hint_valid_i(replay_head_entry.hint_valid),
@@ -406,12 +476,15 @@ module mln_icache
       .f2_lookup_o      (pipe_f2_lookup),
       .f2_fetch_o       (pipe_f2_fetch),
       .f2_match_o       (pipe_f2_match),
+      .f3_lookup_o      (pipe_f3_lookup),
       .f3_fetch_o       (pipe_f3_fetch),
       .f3_idx_o         (pipe_f3_idx),
       .f3_addr_o        (pipe_f3_addr),
       .f3_hit_o         (pipe_f3_hit),
       .f3_code_o        (pipe_f3_code),
-      .f3_parity_o      (pipe_f3_parity)
+      .f3_parity_o      (pipe_f3_parity),
+      .f3_valid_o       (pipe_f3_valid),
+      .f3_plru_o        (pipe_f3_plru)
   );
 
   // ==========================================================================
@@ -548,7 +621,7 @@ module mln_icache
       .f3_set_o       (scrub_f3_set),
       .f2_touch_i     (scrub_f2_touch),
       .f3_touch_i     (scrub_f3_touch),
-      .f3_line_valid_i(valid_q[scrub_f3_set]),
+      .f3_line_valid_i(scrub_f3_valid),
       .slot_i         (slot_status),
       .valid_upd_o    (scrub_valid_upd),
       .event_o        (scrub_event)

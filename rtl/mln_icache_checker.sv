@@ -25,6 +25,7 @@ module mln_icache_checker
     input logic                                                      pipe_f2_lookup,
     input logic                                                      pipe_f2_fetch,
     input logic                    [ CACHE_WAYS-1:0]                 pipe_f2_match,
+    input logic                                                      pipe_f3_lookup,
     input logic                                                      pipe_f3_fetch,
     input logic                    [TRACK_IDX_W-1:0]                 pipe_f3_idx,
     input logic                    [     ADDR_W-1:0]                 pipe_f3_addr,
@@ -32,6 +33,8 @@ module mln_icache_checker
     input logic                                                      pipe_f3_hit,
     input logic                    [ ECC_CODE_W-1:0]                 pipe_f3_code,
     input logic                    [ CACHE_WAYS-1:0]                 pipe_f3_parity,
+    input logic                    [ CACHE_WAYS-1:0]                 pipe_f3_valid,
+    input logic                    [     PLRU_W-1:0]                 pipe_f3_plru,
     input logic                                                      pipe_deliver,
     input logic                                                      fwd_valid,
     input logic                    [TRACK_IDX_W-1:0]                 replay_head_idx,
@@ -44,7 +47,10 @@ module mln_icache_checker
     input logic                    [ FILL_SLOTS-1:0]                 slot_write_go,
     input mln_icache_row_write_t   [ FILL_SLOTS-1:0]                 slot_row_write,
     input mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                 fill_valid_upd,
-    input logic                    [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q
+    input logic                    [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
+    input logic                    [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
+    input mln_icache_valid_upd_t                                     valid_upd_q,
+    input mln_icache_plru_upd_t                                      plru_upd_q
 );
 
   logic kill;
@@ -171,11 +177,26 @@ module mln_icache_checker
   ))
   else $error("line valid in more than one way");
 
+  // The set state read in F2 must match the arrays one cycle later, counting
+  // the registered pipe update as written
+  logic [CACHE_WAYS-1:0] f3_valid_seen;
+  logic [    PLRU_W-1:0] f3_plru_seen;
+
+  assign f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+  assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
+      plru_upd_q.bits : plru_q[pipe_f3_set];
+
+  a_f3_set_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pipe_f3_lookup |-> (pipe_f3_valid == f3_valid_seen) && (pipe_f3_plru == f3_plru_seen))
+  else $error("F3 valid or PLRU bits differ from set %0d", $sampled(pipe_f3_set));
+
   // Set invalidation after a tag parity error, except a way a fill finishes
   logic                  parity_q;
   logic [     SET_W-1:0] parity_set_q;
   logic [CACHE_WAYS-1:0] parity_keep_q;
   logic [CACHE_WAYS-1:0] parity_keep;
+  logic [CACHE_WAYS-1:0] parity_set_valid;
 
   always_comb begin
     parity_keep = '0;
@@ -198,9 +219,11 @@ module mln_icache_checker
     end
   end
 
+  assign parity_set_valid = valid_q[parity_set_q] & ~upd_ways(valid_upd_q, parity_set_q);
+
   a_parity_invalidates_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    parity_q |-> (valid_q[parity_set_q] & ~parity_keep_q) == '0)
+    parity_q |-> (parity_set_valid & ~parity_keep_q) == '0)
   else $error("set %0d still valid after a tag parity error", parity_set_q);
 
   // ==========================================================================
@@ -209,6 +232,31 @@ module mln_icache_checker
 
   for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot
     localparam int unsigned SLOT = s;
+
+    // A completed line is valid in the next cycle, whatever else clears the set
+    logic                  line_done_q;
+    logic [     SET_W-1:0] line_set_q;
+    logic [CACHE_WAYS-1:0] line_way_q;
+    logic [CACHE_WAYS-1:0] line_set_valid;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_done_q <= 1'b0;
+        line_set_q  <= '0;
+        line_way_q  <= '0;
+      end else begin
+        line_done_q <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+        line_set_q  <= fill_valid_upd[s].set;
+        line_way_q  <= fill_valid_upd[s].ways;
+      end
+    end
+
+    assign line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+
+    a_line_valid_after_fill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_done_q |-> (line_set_valid & line_way_q) == line_way_q)
+    else $error("slot %0d completed a line in set %0d that is not valid", s, line_set_q);
 
     a_request_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -294,6 +342,7 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .pipe_f2_lookup     (pipe_f2_lookup),
     .pipe_f2_fetch      (pipe_f2_fetch),
     .pipe_f2_match      (pipe_f2_match),
+    .pipe_f3_lookup     (pipe_f3_lookup),
     .pipe_f3_fetch      (pipe_f3_fetch),
     .pipe_f3_idx        (pipe_f3_idx),
     .pipe_f3_addr       (pipe_f3_addr),
@@ -301,6 +350,8 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .pipe_f3_hit        (pipe_f3_hit),
     .pipe_f3_code       (pipe_f3_code),
     .pipe_f3_parity     (pipe_f3_parity),
+    .pipe_f3_valid      (pipe_f3_valid),
+    .pipe_f3_plru       (pipe_f3_plru),
     .pipe_deliver       (pipe_deliver),
     .fwd_valid          (fwd_valid),
     .replay_head_idx    (replay_head_idx),
@@ -313,5 +364,8 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .slot_write_go      (slot_write_go),
     .slot_row_write     (slot_row_write),
     .fill_valid_upd     (fill_valid_upd),
-    .valid_q            (valid_q)
+    .valid_q            (valid_q),
+    .plru_q             (plru_q),
+    .valid_upd_q        (valid_upd_q),
+    .plru_upd_q         (plru_upd_q)
 );

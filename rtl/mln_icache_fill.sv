@@ -42,17 +42,19 @@ module mln_icache_fill
   logic                                     row_pending_next;
   logic                                     row_last_q;
   logic                                     row_waited_q;
-  logic                   [BEAT_CODE_W-1:0] first_code_q;
-  logic                   [   ROW_BITS-1:0] row_q;
+  logic                   [BEAT_CODE_W-1:0] first_code_q     [LINE_ROWS];
+  logic                   [BEAT_CODE_W-1:0] second_code_q;
   logic                                     tag_parity;
 
   logic                                     alloc_take;
+  logic                                     grant_take;
   logic                                     beat_take;
   logic                                     beat_last;
   logic                                     row_done;
   logic                                     row_written;
 
   assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state_q == SLOT_IDLE);
+  assign grant_take  = grant_i && (state_q == SLOT_REQ) && !clear_i;
   assign beat_take   = beat_i.valid && (state_q == SLOT_FILL);
   assign beat_last   = beat_take && (beat_count_q == BEAT_CNT_W'(FILL_BEATS - 1));
   assign row_done    = beat_take && beat_count_q[0] && !beat_i.error && !error_q;
@@ -65,16 +67,17 @@ module mln_icache_fill
   // Slot sequence
   // ==========================================================================
 
+  // The allocation comes without the kill, so a flush keeps an idle slot here.
+  // The grant arrives late in the cycle and only selects the last mux. A grant
+  // in the flush cycle still issues the read, and its beats must be taken.
   always_comb begin
     state_next = state_q;
     case (state_q)
       SLOT_IDLE: begin
-        if (alloc_take) state_next = SLOT_REQ;
+        if (alloc_take && !flush_i) state_next = SLOT_REQ;
       end
-      // A grant in the flush cycle still issues the read, so its beats must be taken
       SLOT_REQ: begin
-        if (grant_i) state_next = SLOT_FILL;
-        else if (flush_i) state_next = SLOT_IDLE;
+        if (flush_i) state_next = SLOT_IDLE;
       end
       SLOT_FILL: begin
         if (beat_last && (beat_i.error || error_q)) state_next = SLOT_LINGER;
@@ -86,6 +89,7 @@ module mln_icache_fill
       default: state_next = SLOT_IDLE;
     endcase
     if (clear_i) state_next = SLOT_IDLE;
+    if (grant_take) state_next = SLOT_FILL;
   end
 
   always_comb begin
@@ -123,13 +127,16 @@ module mln_icache_fill
   end
 
   // Request fields
+  // They follow the allocation port while the slot is idle and are read only
+  // after it leaves idle, which keeps the late allocation decision off their
+  // enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_q <= '0;
       half_q <= 1'b0;
       way_q  <= '0;
       cls_q  <= RD_CLASS_DEMAND;
-    end else if (alloc_take) begin
+    end else if (state_q == SLOT_IDLE) begin
       line_q <= alloc_i.line;
       half_q <= alloc_i.half;
       way_q  <= alloc_i.way;
@@ -141,12 +148,22 @@ module mln_icache_fill
   // Beat and row buffers
   // ==========================================================================
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take && !beat_count_q[0]) first_code_q <= beat_i.code;
+  // Each row has its own buffer for its even beat, loaded in every cycle that
+  // waits for that beat, which keeps the R handshake off the wide enables.
+  // The odd beat buffer takes every odd beat, and a row that meets an error
+  // is never written.
+  for (genvar r = 0; r < LINE_ROWS; r++) begin : g_first
+    localparam int unsigned ROW = r;
+
+    always_ff @(posedge clk_i) begin
+      if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW)) begin
+        first_code_q[r] <= beat_i.code;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (row_done) row_q <= {beat_i.code, first_code_q};
+    if (beat_take && beat_count_q[0]) second_code_q <= beat_i.code;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,7 +213,7 @@ module mln_icache_fill
     row_write_o.tag_write = !row_last_q;
     row_write_o.last      = row_last_q;
     row_write_o.tag_entry = {tag_parity, line_tag(line_q)};
-    row_write_o.data      = row_q;
+    row_write_o.data      = {second_code_q, first_code_q[row_last_q]};
   end
 
   assign busy_o = (state_q == SLOT_FILL);

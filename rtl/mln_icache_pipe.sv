@@ -18,13 +18,15 @@ module mln_icache_pipe
     input logic           [TRACK_IDX_W-1:0] f1_idx_i,
 
     // Arrays
-    input  logic [CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata_i,
-    input  logic [CACHE_WAYS-1:0][   ROW_BITS-1:0] data_rdata_i,
-    output logic [     SET_W-1:0]                  f2_set_o,
-    input  logic [CACHE_WAYS-1:0]                  f2_valid_i,
-    output logic [     SET_W-1:0]                  f3_set_o,
-    input  logic [CACHE_WAYS-1:0]                  f3_valid_i,
-    input  logic [    PLRU_W-1:0]                  f3_plru_i,
+    input  logic                  [CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata_i,
+    input  logic                  [CACHE_WAYS-1:0][   ROW_BITS-1:0] data_rdata_i,
+    output logic                  [     SET_W-1:0]                  f2_set_o,
+    input  logic                  [CACHE_WAYS-1:0]                  f2_valid_i,
+    input  logic                  [CACHE_WAYS-1:0]                  f2_valid_next_i,
+    input  logic                  [    PLRU_W-1:0]                  f2_plru_next_i,
+    output logic                  [     SET_W-1:0]                  f3_set_o,
+    input  mln_icache_valid_upd_t                                   last_valid_upd_i,
+    input  mln_icache_plru_upd_t                                    last_plru_upd_i,
 
     // Fill slots and oldest fetch
     input mln_icache_slot_status_t [FILL_SLOTS-1:0] slot_i,
@@ -55,12 +57,15 @@ module mln_icache_pipe
     output logic                   f2_lookup_o,
     output logic                   f2_fetch_o,
     output logic [ CACHE_WAYS-1:0] f2_match_o,
+    output logic                   f3_lookup_o,
     output logic                   f3_fetch_o,
     output logic [TRACK_IDX_W-1:0] f3_idx_o,
     output logic [     ADDR_W-1:0] f3_addr_o,
     output logic                   f3_hit_o,
     output logic [ ECC_CODE_W-1:0] f3_code_o,
-    output logic [ CACHE_WAYS-1:0] f3_parity_o
+    output logic [ CACHE_WAYS-1:0] f3_parity_o,
+    output logic [ CACHE_WAYS-1:0] f3_valid_o,
+    output logic [     PLRU_W-1:0] f3_plru_o
 );
 
   // ==========================================================================
@@ -77,11 +82,13 @@ module mln_icache_pipe
     else f2_op_q <= f1_op_i;
   end
 
+  // The address loads in every cycle and is used only with a lookup in F2.
+  // An enable from the F1 operation would bring the kill to 42 flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_addr_q <= '0;
       f2_idx_q  <= '0;
-    end else if (f1_op_i != OP_NONE) begin
+    end else begin
       f2_addr_q <= f1_addr_i;
       f2_idx_q  <= f1_idx_i;
     end
@@ -94,9 +101,12 @@ module mln_icache_pipe
   logic [CACHE_WAYS-1:0][ECC_CODE_W-1:0] f2_word;
   logic [ECC_CODE_W-1:0]                 f2_code;
   logic [     WAY_W-1:0]                 f2_way;
+  logic [WORD_SEL_W-1:0]                 f2_word_sel;
+
+  assign f2_word_sel = f2_addr_q[WORD_OFFSET+:WORD_SEL_W];
 
   for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_compare
-    logic                                 tag_parity;
+    logic tag_parity;
 
     mln_tag_parity u_tag_parity (
         .tag_i   (tag_rdata_i[w][TAG_W-1:0]),
@@ -105,7 +115,7 @@ module mln_icache_pipe
 
     assign f2_parity[w] = f2_valid_i[w] && (tag_parity ^ tag_rdata_i[w][TAG_W]);
     assign f2_match[w]  = f2_valid_i[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
-    assign f2_word[w]   = data_rdata_i[w][ECC_CODE_W*32'(f2_addr_q[WORD_OFFSET+:WORD_SEL_W])+:ECC_CODE_W];
+    assign f2_word[w]   = data_rdata_i[w][ECC_CODE_W*32'(f2_word_sel)+:ECC_CODE_W];
   end
 
   always_comb begin
@@ -131,6 +141,9 @@ module mln_icache_pipe
   logic                             f3_hit_q;
   logic           [      WAY_W-1:0] f3_way_q;
   logic           [ CACHE_WAYS-1:0] f3_parity_q;
+  logic           [ CACHE_WAYS-1:0] f3_valid_q;
+  logic           [     PLRU_W-1:0] f3_plru_q;
+  logic           [     LINE_W-1:0] f3_next_line_q;
   logic           [ ECC_CODE_W-1:0] f3_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,19 +152,27 @@ module mln_icache_pipe
     else f3_op_q <= f2_op_q;
   end
 
+  // Valid and PLRU bits of the set are read in F2, so F3 never indexes the
+  // arrays. The next line is formed here to keep its carries out of F3.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f3_addr_q   <= '0;
-      f3_idx_q    <= '0;
-      f3_hit_q    <= 1'b0;
-      f3_way_q    <= '0;
-      f3_parity_q <= '0;
+      f3_addr_q      <= '0;
+      f3_idx_q       <= '0;
+      f3_hit_q       <= 1'b0;
+      f3_way_q       <= '0;
+      f3_parity_q    <= '0;
+      f3_valid_q     <= '0;
+      f3_plru_q      <= '0;
+      f3_next_line_q <= '0;
     end else if (f2_op_q != OP_NONE) begin
-      f3_addr_q   <= f2_addr_q;
-      f3_idx_q    <= f2_idx_q;
-      f3_hit_q    <= |f2_match;
-      f3_way_q    <= f2_way;
-      f3_parity_q <= f2_parity;
+      f3_addr_q      <= f2_addr_q;
+      f3_idx_q       <= f2_idx_q;
+      f3_hit_q       <= |f2_match;
+      f3_way_q       <= f2_way;
+      f3_parity_q    <= f2_parity;
+      f3_valid_q     <= f2_valid_next_i;
+      f3_plru_q      <= f2_plru_next_i;
+      f3_next_line_q <= line_next(f2_addr_q[ADDR_W-1:LINE_OFFSET_W]);
     end
   end
 
@@ -220,14 +241,24 @@ module mln_icache_pipe
   // Refetch into the hit way needs a free slot and the way still unclaimed
   assign refetch_direct = any_idle && !device && !held[f3_way_q];
 
+  // The update decided by the lookup ahead reaches the arrays in this cycle
+  logic [CACHE_WAYS-1:0] f3_valid;
+  logic [    PLRU_W-1:0] f3_plru;
+
+  always_comb begin
+    f3_valid = f3_valid_q & ~upd_ways(last_valid_upd_i, f3_set);
+    f3_plru  = f3_plru_q;
+    if (last_plru_upd_i.valid && last_plru_upd_i.set == f3_set) f3_plru = last_plru_upd_i.bits;
+  end
+
   // Victim is the hinted way, an invalid way or the pseudo-LRU way, never a held one
   logic [CACHE_WAYS-1:0] invalid_ways;
   logic [     WAY_W-1:0] victim;
   logic [     WAY_W-1:0] lru_way;
   logic                  hint_usable;
 
-  assign invalid_ways = ~f3_valid_i & ~held;
-  assign lru_way      = plru_victim(f3_plru_i);
+  assign invalid_ways = ~f3_valid & ~held;
+  assign lru_way      = plru_victim(f3_plru);
   assign hint_usable  = (f3_op_q == OP_FETCH) && head_hint_valid_i && invalid_ways[head_hint_way_i];
 
   always_comb begin
@@ -258,19 +289,14 @@ module mln_icache_pipe
     mark_o            = 1'b0;
     mark_hint_valid_o = 1'b0;
     mark_hint_way_o   = '0;
-    alloc_o           = '0;
     token_o           = 1'b0;
     valid_upd_o       = '0;
     valid_upd_o.set   = f3_set;
     plru_upd_o        = '0;
     plru_upd_o.set    = f3_set;
-    probe_o           = 1'b0;
-    probe_line_o      = f3_line + 1'b1;
     event_o           = '0;
     event_o.set       = f3_set;
     event_o.addr      = f3_addr_q;
-    alloc_o.line      = f3_line;
-    alloc_o.half      = f3_addr_q[HALF_OFFSET];
 
     if (fetch_active) begin
       if (parity_error) begin
@@ -291,14 +317,10 @@ module mln_icache_pipe
         event_o.syndrome  = f3_syndrome;
         event_o.way       = f3_way_q;
         if (refetch_direct) begin
-          alloc_o.valid = 1'b1;
-          alloc_o.slot  = free_slot;
-          alloc_o.cls   = RD_CLASS_REFETCH;
-          alloc_o.way   = f3_way_q;
-          token_o       = 1'b1;
-          wait_o        = WAIT_SLOT;
-          wait_slot_o   = free_slot;
-          wait_owner_o  = 1'b1;
+          token_o      = 1'b1;
+          wait_o       = WAIT_SLOT;
+          wait_slot_o  = free_slot;
+          wait_owner_o = 1'b1;
         end else begin
           mark_o            = 1'b1;
           mark_hint_valid_o = 1'b1;
@@ -308,7 +330,7 @@ module mln_icache_pipe
       end else if (f3_hit_q) begin
         deliver_o        = 1'b1;
         plru_upd_o.valid = 1'b1;
-        plru_upd_o.bits  = plru_touch(f3_plru_i, f3_way_q);
+        plru_upd_o.bits  = plru_touch(f3_plru, f3_way_q);
       end else if (device) begin
         deliver_o       = 1'b1;
         deliver_error_o = 1'b1;
@@ -323,16 +345,11 @@ module mln_icache_pipe
         wait_o            = WAIT_SLOT;
         wait_slot_o       = free_slot;
         wait_owner_o      = 1'b1;
-        alloc_o.valid     = 1'b1;
-        alloc_o.slot      = free_slot;
-        alloc_o.cls       = head_refetch_i ? RD_CLASS_REFETCH : RD_CLASS_DEMAND;
-        alloc_o.way       = victim;
         token_o           = head_refetch_i;
         valid_upd_o.valid = 1'b1;
         valid_upd_o.ways  = CACHE_WAYS'(1'b1) << victim;
         plru_upd_o.valid  = 1'b1;
-        plru_upd_o.bits   = plru_touch(f3_plru_i, victim);
-        probe_o           = !head_refetch_i && both_idle;
+        plru_upd_o.bits   = plru_touch(f3_plru, victim);
       end else begin
         squash_o = 1'b1;
         wait_o   = WAIT_FREE;
@@ -341,23 +358,55 @@ module mln_icache_pipe
 
     // A probed line is filled only when absent, clean and outside the device region
     if (probe_active && !parity_error && !f3_hit_q && !device && !(|slot_match) && any_idle) begin
-      alloc_o.valid     = 1'b1;
-      alloc_o.slot      = free_slot;
-      alloc_o.cls       = RD_CLASS_PREFETCH;
-      alloc_o.way       = victim;
-      alloc_o.half      = 1'b0;
       valid_upd_o.valid = 1'b1;
       valid_upd_o.ways  = CACHE_WAYS'(1'b1) << victim;
       plru_upd_o.valid  = 1'b1;
-      plru_upd_o.bits   = plru_touch(f3_plru_i, victim);
+      plru_upd_o.bits   = plru_touch(f3_plru, victim);
     end
   end
 
+  // ==========================================================================
+  // Slot allocation and next-line probe
+  // ==========================================================================
+
+  // Same conditions as the decision above, without the kill. The kill comes
+  // late through a wide buffer tree, so the fill slot and the probe register
+  // apply it to their state and the wide fields load earlier in the cycle.
+  // A slot is allocated after a hit only to refetch a bad word, so the fields
+  // test the hit and not the syndrome.
+  logic alloc_fetch;
+  logic alloc_probe;
+  logic line_absent;
+
+  assign line_absent = !f3_hit_q && !device && !(|slot_match) && any_idle;
+  assign alloc_fetch = (f3_op_q == OP_FETCH) && !parity_error &&
+      (data_error ? refetch_direct : line_absent);
+  assign alloc_probe = (f3_op_q == OP_PROBE) && !parity_error && line_absent;
+  assign probe_o     = (f3_op_q == OP_FETCH) && !parity_error && line_absent &&
+      !head_refetch_i && both_idle;
+
+  always_comb begin
+    alloc_o       = '0;
+    alloc_o.valid = alloc_fetch || alloc_probe;
+    alloc_o.slot  = free_slot;
+    alloc_o.line  = f3_line;
+    alloc_o.half  = f3_addr_q[HALF_OFFSET] && !alloc_probe;
+    alloc_o.way   = f3_hit_q ? f3_way_q : victim;
+    if (alloc_probe) alloc_o.cls = RD_CLASS_PREFETCH;
+    else if (f3_hit_q || head_refetch_i) alloc_o.cls = RD_CLASS_REFETCH;
+    else alloc_o.cls = RD_CLASS_DEMAND;
+  end
+
+  assign probe_line_o = f3_next_line_q;
+
+  assign f3_lookup_o = (f3_op_q != OP_NONE);
   assign f3_fetch_o  = (f3_op_q == OP_FETCH);
   assign f3_idx_o    = f3_idx_q;
   assign f3_addr_o   = f3_addr_q;
   assign f3_hit_o    = f3_hit_q;
   assign f3_code_o   = f3_code_q;
   assign f3_parity_o = f3_parity_q;
+  assign f3_valid_o  = f3_valid;
+  assign f3_plru_o   = f3_plru;
 
 endmodule

@@ -17,6 +17,7 @@ package mln_icache_pkg;
   localparam int unsigned SLOT_W      = $clog2(FILL_SLOTS);
   localparam int unsigned BEAT_CNT_W  = $clog2(FILL_BEATS);
   localparam int unsigned BEAT_WORDS  = AXI_DATA_W / XLEN;
+  localparam int unsigned LINE_ROWS   = FILL_BEATS / 2;
   localparam int unsigned BEAT_CODE_W = BEAT_WORDS * ECC_CODE_W;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
@@ -130,6 +131,25 @@ package mln_icache_pkg;
     if (way[1]) next[2] = ~way[0];
     else next[1] = ~way[0];
     return next;
+  endfunction
+
+  // Ways that a valid-bit update clears or sets in one set
+  function automatic logic [CACHE_WAYS-1:0] upd_ways(input mln_icache_valid_upd_t upd,
+                                                     input logic [SET_W-1:0] set);
+    return (upd.valid && upd.set == set) ? upd.ways : '0;
+  endfunction
+
+  // Next line, with carries from a prefix tree of ANDs. Written as an add,
+  // the increment was mapped to a ripple chain that missed the clock.
+  function automatic logic [LINE_W-1:0] line_next(input logic [LINE_W-1:0] line);
+    logic [LINE_W-1:0] ones;
+    ones = line;
+    for (int unsigned span = 1; span < LINE_W; span *= 2) begin
+      for (int i = LINE_W - 1; i >= int'(span); i--) begin
+        ones[i] &= ones[i-int'(span)];
+      end
+    end
+    return line ^ {ones[LINE_W-2:0], 1'b1};
   endfunction
 
   // Field helpers read part of their argument

@@ -17,7 +17,16 @@ module mln_icache_bind;
       .fwd_valid          (fwd_valid),
       .replay_wait        (replay_wait),
       .replay_count       (replay_count),
-      .replay_issued      (replay_issued)
+      .replay_issued      (replay_issued),
+      .pipe_f3_lookup     (pipe_f3_lookup),
+      .pipe_f3_set        (pipe_f3_set),
+      .pipe_f3_valid      (pipe_f3_valid),
+      .pipe_f3_plru       (pipe_f3_plru),
+      .valid_q            (valid_q),
+      .plru_q             (plru_q),
+      .valid_upd_q        (valid_upd_q),
+      .plru_upd_q         (plru_upd_q),
+      .fill_valid_upd     (fill_valid_upd)
   );
 
 endmodule

@@ -6,19 +6,28 @@ module mln_icache_props
   import mln_pkg::*;
   import mln_icache_pkg::*;
 (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               ctrl_icache_flush_i,
-    input logic                               ctrl_icache_clear_i,
-    input mln_fetch_rsp_t                     icache_core_rsp_o,
-    input logic                               pipe_f3_fetch,
-    input logic                               pipe_f3_hit,
-    input logic             [ ECC_CODE_W-1:0] pipe_f3_code,
-    input logic                               pipe_f2_fetch,
-    input logic                               fwd_valid,
-    input mln_icache_wait_e                   replay_wait,
-    input logic             [TRACK_PTR_W-1:0] replay_count,
-    input logic             [TRACK_PTR_W-1:0] replay_issued
+    input logic                                                    clk_i,
+    input logic                                                    rst_ni,
+    input logic                                                    ctrl_icache_flush_i,
+    input logic                                                    ctrl_icache_clear_i,
+    input mln_fetch_rsp_t                                          icache_core_rsp_o,
+    input logic                                                    pipe_f3_fetch,
+    input logic                                                    pipe_f3_hit,
+    input logic                  [ ECC_CODE_W-1:0]                 pipe_f3_code,
+    input logic                                                    pipe_f2_fetch,
+    input logic                                                    fwd_valid,
+    input mln_icache_wait_e                                        replay_wait,
+    input logic                  [TRACK_PTR_W-1:0]                 replay_count,
+    input logic                  [TRACK_PTR_W-1:0]                 replay_issued,
+    input logic                                                    pipe_f3_lookup,
+    input logic                  [      SET_W-1:0]                 pipe_f3_set,
+    input logic                  [ CACHE_WAYS-1:0]                 pipe_f3_valid,
+    input logic                  [     PLRU_W-1:0]                 pipe_f3_plru,
+    input logic                  [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
+    input logic                  [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
+    input mln_icache_valid_upd_t                                   valid_upd_q,
+    input mln_icache_plru_upd_t                                    plru_upd_q,
+    input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd
 );
 
   logic                   kill;
@@ -45,13 +54,52 @@ module mln_icache_props
   end
 
   // ==========================================================================
-  // Property
+  // Properties
   // ==========================================================================
 
   // No word read with a nonzero syndrome is answered as good
   a_no_good_from_bad_line :
   assert property (@(posedge clk_i)
     !(rst_ni && f3_bad_q && icache_core_rsp_o.valid && !icache_core_rsp_o.error));
+
+  // Valid and PLRU bits read in F2 match the arrays when the lookup is in F3,
+  // counting the registered pipe update as written
+  logic [CACHE_WAYS-1:0] f3_valid_seen;
+  logic [    PLRU_W-1:0] f3_plru_seen;
+
+  assign f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+  assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
+      plru_upd_q.bits : plru_q[pipe_f3_set];
+
+  a_f3_set_state :
+  assert property (@(posedge clk_i)
+    !rst_ni || !pipe_f3_lookup || (pipe_f3_valid == f3_valid_seen && pipe_f3_plru == f3_plru_seen));
+
+  // A line completed by a fill is valid in the next cycle, whatever else clears the set
+  for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot
+    logic                  line_done_q;
+    logic [     SET_W-1:0] line_set_q;
+    logic [CACHE_WAYS-1:0] line_way_q;
+    logic [CACHE_WAYS-1:0] line_set_valid;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_done_q <= 1'b0;
+        line_set_q  <= '0;
+        line_way_q  <= '0;
+      end else begin
+        line_done_q <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+        line_set_q  <= fill_valid_upd[s].set;
+        line_way_q  <= fill_valid_upd[s].ways;
+      end
+    end
+
+    assign line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+
+    a_line_valid_after_fill :
+    assert property (@(posedge clk_i)
+      !rst_ni || !line_done_q || (line_set_valid & line_way_q) == line_way_q);
+  end
 
   // ==========================================================================
   // Induction helpers
