@@ -17,8 +17,11 @@ and resets in mid-operation) and recomputed its budgets. Every fault below was
 shown with its failing case, and the plan was changed before the RTL was
 written. A second review of the changed plan added six cases (S1 to S6).
 
-The test names are those of the test plan. A test marked *planned* does not
-exist yet.
+The tests, proofs (``.sby``) and protocol models (``.m``) named in the last
+column are those of the test plan. A test marked *planned* does not exist yet,
+and one marked *known issue* fails today for the reason given in the test
+plan. *Rollback build* and *scrubber build* mark a part that is not built
+yet.
 
 2  First Review
 ===============
@@ -28,45 +31,45 @@ The table below lists the findings of the first review.
 ====  ==============================================  ========  ==============================================  ============================================
 Row   Failing case                                    Severity  Fix                                             Covered by
 ====  ==============================================  ========  ==============================================  ============================================
-R1    A mismatch on instruction I is flagged, and in  high      The first mismatch latches. Nothing compared    ``pair_r1``, ``pair_lockstep_cmp``,
-      the next cycle the younger store J compares               after it is accepted until the pair is back in  ``message.m``,
-      clean while the pair is still in RUN. J is                RUN, and the core ports stop accepting in the   ``top_r1_clean_store_after_mismatch``
-      released and committed, the restore point                 cycle of the mismatch.                          (planned)
+R1    A mismatch on instruction I is flagged, and in  high      The first mismatch latches. Nothing compared    ``pair_r1_clean_store``,
+      the next cycle the younger store J compares               after it is accepted until the pair is back in  ``pair_lockstep_cmp``,
+      clean while the pair is still in RUN. J is                RUN, and the core ports stop accepting in the   ``top_r1_clean_store_after_mismatch``,
+      released and committed, the restore point                 cycle of the mismatch.                          ``message.m``
       moves past I, and I is lost.
-R2    A verified device load waits behind a store's   high      At the fence, unissued device loads are         ``pair_r2``, ``pair_store_buffer``,
-      write response when a fence arrives. It may               dropped and fill slots without a granted read   ``icache_fence``, pair fence proof, both
-      leave only in RUN, DRAIN waits for it, and the            are freed. DRAIN waits only for issued reads,   models, ``top_r2_fence_device_load`` and
-      pair hangs. A fill slot waiting for its grant             issued stores, verified stores and the commit   ``top_r2_fence_fill_waiting`` (planned)
-      and verified stores not yet on AW hang the                queue. Verified stores keep issuing in DRAIN.
-      same way.
+R2    A verified device load waits behind a store's   high      At the fence, unissued device loads are         ``pair_r2_load_behind_store``,
+      write response when a fence arrives. It may               dropped and fill slots without a granted read   ``pair_store_buffer``, ``icache_fence``,
+      leave only in RUN, DRAIN waits for it, and the            are freed. DRAIN waits only for issued reads,   ``pair_fence.sby``, ``store_buffer.sby``,
+      pair hangs. A fill slot waiting for its grant             issued stores, verified stores and the commit   ``message.m``, ``pipeline.m``,
+      and verified stores not yet on AW hang the                queue. Verified stores keep issuing in DRAIN.   ``top_r2_fence_device_load``,
+      same way.                                                                                                 ``top_r2_fence_fill_waiting``
 R3    A device load returns SLVERR, and a rollback    medium    The replay slot keeps the response status and   ``message.m``,
-      replays it from the replay slot without the               replays it.                                     ``top_r3_device_load_slverr`` (planned,
-      error flag, so the re-execution takes another                                                             rollback build)
-      path.
-R4    A trap sends four records. Records 1 and 2      medium    The verified retire output is driven from the   ``pair_r4``, ``pair_commit_queue``,
-      compare clean and leave on the verified                   commit queue, so an instruction's records       ``top_r4_third_record_mismatch`` (planned)
-      output, record 3 mismatches, and after the                leave only after its final record is
+      replays it from the replay slot without the               replays it.                                     ``top_r3_device_load_slverr`` (base build
+      error flag, so the re-execution takes another                                                             part), replay from the slot not built
+      path.                                                                                                     (rollback build)
+R4    A trap sends four records. Records 1 and 2      medium    The verified retire output is driven from the   ``pair_r4_cut_record``,
+      compare clean and leave on the verified                   commit queue, so an instruction's records       ``pair_commit_queue``,
+      output, record 3 mismatches, and after the                leave only after its final record is            ``top_r4_third_record_mismatch`` (planned)
       rollback the output reads 1, 2, 1, 2, 3, 4.               compared.
-R5    A restore is cut off after 40 words by a        medium    The restore port has a final flag. A core       planned (rollback build)
+R5    A restore is cut off after 40 words by a        medium    The restore port has a final flag. A core       rollback build
       golden double-bit error (HELD). After a                   applies restored words only on the final word,
       software pair reset the cores start at the                and otherwise takes a full reset.
       restored PC with half their registers
       restored.
-R6    In the pair 0 error storm, pair 0 keeps two     high      A pair is demoted as soon as its bucket is      ``arbiter_storm``, ``top_r6_storm``
-      fills at normal priority for eight refetches              below its depth, keeps one read in flight       (planned)
+R6    In the pair 0 error storm, pair 0 keeps two     high      A pair is demoted as soon as its bucket is      ``arbiter_storm``, ``top_r6_storm``,
+      fills at normal priority for eight refetches              below its depth, keeps one read in flight       ``top_target_storm``
       and a failed fill takes no token. A victim's              while demoted, and a fill error response takes
       prefetch ends eighth on R, near cycle 52                  a token. The worst case becomes about 47
       against 48.                                               cycles.
-R7    Weights 4, 1, 1, 1. Pair 0 takes three grants   high      Earliest-deadline override on per-pair wait     ``arbiter_r7``, arbiter proof by induction
-      while pairs 1 to 3 start waiting together.                counts. The weighted choice stands only while
+R7    Weights 4, 1, 1, 1. Pair 0 takes three grants   high      Earliest-deadline override on per-pair wait     ``arbiter_r7``, ``arbiter_random``,
+      while pairs 1 to 3 start waiting together.                counts. The weighted choice stands only while   ``arbiter.sby`` (induction)
       All three reach the limit at once, and two of             it keeps every waiting pair within the bound.
       them wait five and six grants.
-R8    The retire count is a SECDED word updated       high      A SECDED base word plus a small coded delta,    planned (rollback build)
+R8    The retire count is a SECDED word updated       high      A SECDED base word plus a small coded delta,    rollback build
       every cycle. Correct, increment and encode in             folded into the base by a pipelined step every
       one cycle take about 2.4 ns against 1.739 ns.             four commits. A restore waits for the fold.
-R9    With the fetch port busy every cycle, a forced  medium    A fill slot buffers one row, so the forced      planned (scrubber build)
-      scrub cycle that meets a fill row write costs             scrub cycle always wins. The bound becomes
-      N + 2 cycles, so the sweep bound is wrong. A              256 x (N + 1) + 81 plus pipeline depth, and
+R9    With the fetch port busy every cycle, a forced  medium    A fill slot buffers one row, so the forced      ``icache_forced_scrub`` (row buffer, known
+      scrub cycle that meets a fill row write costs             scrub cycle always wins. The bound becomes      issue), sweep and restart not built
+      N + 2 cycles, so the sweep bound is wrong. A              256 x (N + 1) + 81 plus pipeline depth, and     (scrubber build)
       golden scan that competes with the restore                the golden scan pauses during RESTORE.
       stretches the restart to about 160 cycles.
 ====  ==============================================  ========  ==============================================  ============================================
@@ -79,27 +82,27 @@ The table below lists the findings of the second review.
 ====  ==============================================  ========  ==============================================  ============================================
 Row   Failing case                                    Severity  Fix                                             Covered by
 ====  ==============================================  ========  ==============================================  ============================================
-S1    A store waits for a full store buffer while     high      A store and the final record of its             ``pipeline.m``, ``pair_store_full_stall``
-      its retire record has already been compared               instruction are presented together. The record  and ``top_store_buffer_full`` (planned)
-      and committed. A rollback then restores past              is valid only in the cycle in which the store
-      the store, which is never written.                        is accepted, and a checker asserts it.
-S2    Fills and prefetches are not verified, so a     high      Every fill and prefetch address is compared     ``icache_device``, ``top_program_pair0``
-      fetch or prefetch near the device region                  with the device region before a read is
-      reads device registers.                                   requested. A demand fetch there is answered
+S1    A store waits for a full store buffer while     high      A store and the final record of its             ``pipeline.m``, pair checker assertion in
+      its retire record has already been compared               instruction are presented together. The record  the ``mln_pair_tb`` tests,
+      and committed. A rollback then restores past              is valid only in the cycle in which the store   ``pair_store_full_stall`` and
+      the store, which is never written.                        is accepted, and a checker asserts it.          ``top_store_buffer_full`` (planned)
+S2    Fills and prefetches are not verified, so a     high      Every fill and prefetch address is compared     ``icache_device``, ``icache_device_parity``,
+      fetch or prefetch near the device region                  with the device region before a read is         ``top_program_device_regs``,
+      reads device registers.                                   requested. A demand fetch there is answered     ``top_s2_device_prefetch``
                                                                 with the error flag, and a prefetch there is
                                                                 dropped.
-S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   planned (rollback build)
+S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   rollback build
       restores stale or undefined golden state.                 values after every reset, and the pair stays
                                                                 in reset until that is done.
-S4    A trap after a rollback commits at the device   high      The slot is freed only by a committed record    ``message.m``,
-      load's PC and frees the replay slot, so the               with the load's PC. The core defers interrupts  ``top_replay_trap_at_load`` (planned,
-      load is read again.                                       until the replayed load retires, and a fetch    rollback build)
+S4    A trap after a rollback commits at the device   high      The slot is freed only by a committed record    ``message.m``, ``top_replay_trap_at_load``
+      load's PC and frees the replay slot, so the               with the load's PC. The core defers interrupts  (rollback build)
+      load is read again.                                       until the replayed load retires, and a fetch
                                                                 error that commits at that PC first ends in
                                                                 HELD.
-S5    Failed prefetches take tokens, so a healthy     medium    A failed prefetch raises its event only. It     ``icache_fill_errors``
-      pair near a faulty region can be demoted and              takes no token.
+S5    Failed prefetches take tokens, so a healthy     medium    A failed prefetch raises its event only. It     ``icache_fill_errors``,
+      pair near a faulty region can be demoted and              takes no token.                                 ``top_s5_failed_prefetch_no_token``
       fenced.
-S6    The refetch after a tag parity invalidation     medium    That miss is an error refetch and takes one     ``icache_tag_other_way``
-      is an ordinary miss, so tag errors bypass the             token.
-      token bucket.
+S6    The refetch after a tag parity invalidation     medium    That miss is an error refetch and takes one     ``icache_tag_other_way``,
+      is an ordinary miss, so tag errors bypass the             token.                                          ``top_s6_tag_parity_token``,
+      token bucket.                                                                                             ``top_tag_parity_other_way_hits``
 ====  ==============================================  ========  ==============================================  ============================================

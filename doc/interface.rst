@@ -105,8 +105,8 @@ Port                Dir    Width  Description
                                   or its golden state is unusable
 ==================  =====  =====  ==============================================
 
-Both interrupts are level signals driven from flops. Each follows its
-condition with one cycle of delay.
+Both interrupts are level signals driven from flops. Their timing is given
+in section 10.3.
 
 2.2  Core port sets
 -------------------
@@ -220,9 +220,9 @@ Port                    Dir    Width  Description
 ``apb_psel_i``          in     1      PSEL
 ``apb_penable_i``       in     1      PENABLE
 ``apb_pwrite_i``        in     1      PWRITE
-``apb_paddr_i``         in     12     PADDR, byte address, bits [1:0] ignored
+``apb_paddr_i``         in     12     PADDR, byte address, bits [1:0] zero
 ``apb_pwdata_i``        in     32     PWDATA
-``apb_pstrb_i``         in     4      PSTRB, must be 4'hF on a write
+``apb_pstrb_i``         in     4      PSTRB, 4'hF on a write, ignored on a read
 ``apb_pprot_i``         in     3      PPROT, accepted and ignored
 ``apb_prdata_o``        out    32     PRDATA, zero outside a read access phase
 ``apb_pready_o``        out    1      PREADY
@@ -272,8 +272,9 @@ check them, and a bound checker asserts the first one on the main core's port.
    the block.
 3. A device load is presented only after every older instruction has retired,
    possibly in the same cycle as the last of those records. Its retire record
-   follows its load response. A core therefore has at most one device load
-   outstanding.
+   follows its load response, and the core presents no other data request
+   until that response has arrived. A core therefore has at most one device
+   load outstanding.
 4. An instruction sends one retire record, or up to four when it writes
    several CSRs (a trap). Only its final record has ``last`` set, and only that
    record carries ``next_pc``. A store or device load instruction sends exactly
@@ -361,15 +362,21 @@ A fetch whose line is absent starts a demand fill, unless the line is already
 being filled, in which case the fetch waits for that fill. Each pair has two
 fill slots. A fill is one AXI4 WRAP burst of four 16-byte beats (section 8)
 that starts at the 32-byte half line holding the critical word. The fetch that
-missed is answered with its word as soon as the beat holding it has arrived
-(critical word forwarding). The line is valid in the cycle after its last
-beat. Fetches younger than the miss are answered in order after it, from the
-cache or from a later fill.
+started the fill is answered with its word as soon as the beat holding it has
+arrived (critical word forwarding). Each row is written in the cycle after its
+second beat, so the line can hit from the second cycle after its last beat.
+Fetches younger than the miss are answered in order after it, from the cache
+or from a later fill.
+
+A fetch that finds its line already being filled is not answered from the
+beats. It waits until the line has been written and is then looked up again.
+If that fill failed, the fetch misses again and starts a new fill.
 
 When a demand miss leaves the second slot free, the cache also checks the next
 sequential line (line address plus 64). A next line that is absent, not being
 filled and outside the device region is fetched as a prefetch, starting at its
-first half line.
+first half line. A demand fetch that finds its line being prefetched waits for
+that fill, which keeps the read class of a prefetch (section 7.1).
 
 Which way a fill replaces is not visible at the ports. Replacement takes an
 invalid way first and otherwise the pseudo-LRU way, never a way that the other
@@ -391,6 +398,10 @@ the replayed fetch waits for that fill, which brings a fresh copy, so no token
 is taken. When the line lies in the device region, the fetch is answered as in
 section 4.6.
 
+The next-line probe of section 4.2 also reads the tags. A probe that finds a
+parity error is dropped without an event and leaves the set valid. The next
+fetch that reads the set finds the error and handles it as above.
+
 Invalid ways are not checked, because their tags are not used and are
 rewritten by the next fill of the way. After a reset the tag arrays hold
 arbitrary values, and checking them would invalidate sets and drain the
@@ -407,6 +418,18 @@ into the same way as an error refetch, which takes one token when the refetch
 is decided. The fetch is answered from the refetch. A word with a nonzero
 syndrome is not corrected in place and is not delivered.
 
+The refetch cannot start at once when both fill slots are busy, when the line
+now lies in the device region, or when a fill slot has just claimed the hit way
+for another line of the set. The line is still invalidated and the event
+raised, and the fetch is replayed. Its next miss is the error refetch, with its
+token, or is answered as in section 4.6 when the line lies in the device
+region.
+
+For a fetch accepted in cycle t with no older fetch waiting, a data or tag
+parity error raises its event in cycle t+3, the cycle in which the response
+would have been due. A data error refetch that starts at once takes its token
+in the same cycle. Both show in the registers from cycle t+4.
+
 A single-bit error on a hit in an idle system delivers the corrected
 instruction within 32 cycles of the fetch's acceptance (section 14).
 
@@ -415,15 +438,15 @@ instruction within 32 cycles of the fetch's acceptance (section 14).
 
 A fill beat with RRESP SLVERR or DECERR fails the fill. The line stays
 invalid, the remaining beats of the burst are discarded, and one
-``EVT_FILL_ERROR`` is raised for the fill. The fetch waiting for the fill is
+``EVT_FILL_ERROR`` is raised for the fill. The fetch that started the fill is
 answered with ``error`` high, unless its word was already forwarded from an
-OKAY beat before the first failed beat. Younger fetches that need the line
-miss again and start a new fill.
+OKAY beat before the first failed beat. Other fetches that need the line miss
+again and start a new fill.
 
 A failed demand fill or error refetch takes one token. A failed prefetch takes
-none and has no effect other than the event. An error refetch that fails
-therefore takes two tokens in total, one when it is decided and one for the
-error response.
+none and has no effect other than the event, also when a demand fetch waits
+for it. An error refetch that fails therefore takes two tokens in total, one
+when it is decided and one for the error response.
 
 4.6  Fetches in the device region
 ---------------------------------
@@ -479,9 +502,13 @@ loads.
 --------------------------
 
 A write response of SLVERR or DECERR raises ``EVT_STORE_ERROR`` with the
-store address. The store is lost and the core is not told. A read response of
-SLVERR or DECERR on a device load answers the load with ``error`` high and
+store address. The store is lost and the core is not told. A read response
+other than OKAY on a device load answers the load with ``error`` high and
 raises ``EVT_LOAD_ERROR`` with the load address.
+
+Verified stores are held while a device load is outstanding, and a device
+load issues only when no store awaits its write response. A store error and
+a load response therefore never fall in the same cycle.
 
 5.4  Replay slot
 ----------------
@@ -492,7 +519,9 @@ the next PC of the last committed instruction at that time, because every
 older instruction has committed before the load can issue. The load's data and
 response status are added when the response arrives. The slot is freed only
 when a committed final record carries the slot's PC, that is, when the load's
-own instruction commits. A pair reset clears it.
+own instruction commits. A load issued before any final record has been
+compared since the last pair reset leaves the slot without a PC, and the next
+committed final record frees it. A pair reset clears the slot.
 
 Both the recorded PC and the freeing use the commit point of section 6.1, the
 compare of the final record. They must not use the output of the commit queue
@@ -530,18 +559,22 @@ A cycle is compared as one unit. A store, a device load or a retire record is
 accepted only if no channel of its cycle differs. Comparison runs only while
 the pair is in RUN.
 
-The first mismatch latches. It raises one ``EVT_MISMATCH`` with the mask of
-the channels that differed. From that cycle until the pair is back in RUN
+The first mismatch latches. From that cycle until the pair is back in RUN
 nothing compared is accepted. A clean cycle that follows the mismatch cannot
 move the commit point past the faulty instruction. In the same cycle the
-main core's ``fetch_ready`` and ``data_ready`` go low.
+main core's ``fetch_ready`` and ``data_ready`` go low. One cycle after the
+compare, the mismatch raises one ``EVT_MISMATCH`` with the mask of the
+channels that differed. Later mismatches raise no event until the pair is
+back in RUN.
 
-Compared retire records enter the commit queue. An instruction commits when
-its final record is compared clean. This is the commit point for the store
-buffer, the replay slot and the retry window. Its records then leave the
-commit queue on ``dcls_trace_o`` in program order, one record per cycle, each
-exactly once. Records of an
-instruction that is cut off by a mismatch are dropped and do not appear on
+Compared retire records enter the commit queue, which holds four records.
+An instruction commits when its final record is compared clean. This is the
+commit point for the store buffer, the replay slot and the retry window. Its
+records then leave the commit queue on ``dcls_trace_o`` in program order, one
+record per cycle, each exactly once, from the cycle after the commit. A
+single-record instruction whose record the main core presents in cycle t
+therefore appears on ``dcls_trace_o`` in cycle t+4. Records of an instruction
+that is cut off by a mismatch are dropped and do not appear on
 ``dcls_trace_o``. *(rollback build)* Committed records also write the golden
 file.
 
@@ -563,17 +596,23 @@ Code  State        Core rst_n    Meaning
 ====  ===========  ============  =========================================================
 
 The main core's ``rst_n`` is high exactly in the cycles in which the pair is in
-RUN. The fence is applied on each entry into DRAIN. It puts both cores in
-reset, flushes the fetch pipeline and the replay queue, frees each fill slot
-whose read has not been granted (its way stays invalid), drops uncompared
-store buffer entries and unissued device loads, clears the delay lines, and
-stops the pair from making any new read request or sending any store that was
-not verified before the fence.
+RUN. The fence is applied in the first cycle of each DRAIN. It puts both
+cores in reset, flushes the fetch pipeline and the replay queue, frees each
+fill slot whose read has not been granted (its way stays invalid), drops
+uncompared store buffer entries and unissued device loads, clears the delay
+lines, and stops the pair from making any new read request or sending any
+store that was not verified before the fence. A read granted in the fence
+cycle itself is issued and counts as granted.
 
-The drain is complete when all granted fills have received their last beat,
-the issued device load has been answered, the store buffer holds no verified
-or issued store, and the commit queue is empty. Nothing that needs RUN is
-waited for.
+The drain is judged from the second cycle of DRAIN, so DRAIN lasts at least
+two cycles. It is complete when every granted fill has written its last row
+or ended with an error response, the issued device load has been answered,
+the store buffer is empty, and the commit queue is empty. Nothing that needs
+RUN is waited for.
+
+The pair clear (section 12.2) is applied in the first cycle of RESET or
+FENCED that follows a drain. In RESET that cycle is the first of the 16
+reset cycles.
 
 The table below lists the transitions.
 
@@ -582,12 +621,15 @@ From            Condition                                       To          Acti
 ==============  ==============================================  ==========  ===============================
 block reset     reset released                                  RESET       16-cycle count starts
 RESET           16 cycles passed and ``PAIR_CTRL.HOLD`` clear   RUN         cores leave reset
+RESET           software pair reset                             DRAIN       fence, the sequence restarts
 RUN             mismatch latched                                DRAIN       fence, ``EVT_MISMATCH``
-RUN             token taken with none left (overdraw)           DRAIN       fence, ``EVT_TOKEN_FENCE``
-any             software pair reset                             DRAIN       fence
+RUN             token taken with none left (overdraw)           DRAIN       fence
+RUN, FENCED,    software pair reset                             DRAIN       fence
+HELD, RESTORE
 DRAIN           drain complete after a mismatch (base build)    RESET       pair clear
                 or a software pair reset
-DRAIN           drain complete after an overdraw                FENCED      none
+DRAIN           drain complete after an overdraw                FENCED      pair clear,
+                                                                            ``EVT_TOKEN_FENCE``
 DRAIN           drain complete after a mismatch, with the       RESTORE     *(rollback build)*
                 retry count below 3 and golden state usable
 DRAIN           drain complete after a mismatch, with the       HELD        ``EVT_HELD``
@@ -599,6 +641,11 @@ RESTORE         golden double-bit error                         HELD        ``EV
 
 In RESET the 16-cycle count restarts on each entry. *(rollback build)* The pair
 also stays in RESET until the golden file has been initialised (section 6.6).
+
+An overdraw acts only in RUN and DRAIN. A software pair reset that arrives
+during DRAIN does not restart the drain. Within one DRAIN the later of a
+software pair reset and an overdraw decides whether the drain ends in RESET
+or in FENCED, and in the same cycle the software pair reset wins.
 
 6.3  Mismatch sequence without rollback
 ---------------------------------------
@@ -614,23 +661,26 @@ Cycle        At the ports
 t            main core presents the differing output
 t+2          shadow core presents its output
 t+3          mismatch latched, main ``fetch_ready`` and ``data_ready`` low
-t+4          state DRAIN, main ``rst_n`` low, no new AXI read request
+t+4          state DRAIN, fence, main ``rst_n`` low, no new AXI read request,
+             ``EVT_MISMATCH`` raised
+t+5          mismatch record queued, if the record queue has room
 t+6          shadow ``rst_n`` low
-d+1          pair clear applied, state RESET
+d+1          pair clear applied, state RESET, first of the 16 reset cycles
 d+17         state RUN, main ``rst_n`` high, ``fetch_ready`` and ``data_ready`` high
 d+19         shadow ``rst_n`` high
 ===========  ==============================================================
 
-The drain lasts at least one cycle. Records committed before the mismatch can
-still leave on ``dcls_trace_o`` during the drain. The shadow core runs for two
-cycles after the main core's reset, and its outputs in those cycles are not
-compared. Comparison restarts in the first RUN cycle, and it sees idle
-outputs on both sides for its first three compares, because both cores have
-been in reset for far longer than the skew. A pair that returned to RUN less
-than three cycles after the fence would compare stale shadow outputs and
-raise a mismatch with no fault. After the restart the
-cores run the program from its start, and the verified retire stream continues
-with the program's first instruction.
+The earliest d is t+5, when there is nothing to drain. The pair clear then
+falls in t+6, the main core leaves reset in t+22 and the shadow core in t+24.
+Records committed before the mismatch can still leave on ``dcls_trace_o``
+during the drain. The shadow core runs for two cycles after the main core's
+reset, and its outputs in those cycles are not compared. Comparison restarts
+in the first RUN cycle, and it sees idle outputs on both sides for its first
+three compares, because both cores have been in reset for far longer than the
+skew. A pair that returned to RUN less than three cycles after the fence would
+compare stale shadow outputs and raise a mismatch with no fault. After the
+restart the cores run the program from its start, and the verified retire
+stream continues with the program's first instruction.
 
 6.4  FENCED, HELD, pair reset and hold
 --------------------------------------
@@ -641,14 +691,16 @@ drained, and then stays in FENCED with both cores in reset and
 reset is the only way out of FENCED and HELD.
 
 A software pair reset is started by writing 1 to ``PAIR_CTRL.RESET``. It runs
-the fence, drain, clear and 16-cycle reset from any state and ends in RUN. It
-does not touch the registers, the record queues, the counters or any other
-pair.
+the fence, drain, clear and 16-cycle reset from any state and ends in RUN,
+except for the overdraw case of section 6.2. It does not touch the registers,
+the record queues, the counters or any other pair. For a write whose access
+phase is in cycle a, the pair is in DRAIN from cycle a+2.
 
 ``PAIR_CTRL.HOLD`` keeps a pair in RESET, with its cores in reset, for as long
-as it is set. Setting HOLD in RUN has no effect until the next reset, so
-software stops a pair by writing RESET and HOLD as 1 in one write. A pair whose
-16 cycles have passed leaves RESET in the cycle after HOLD is cleared.
+as it is set. HOLD acts only in RESET. Setting it in RUN has no effect until
+the next reset, so software stops a pair by writing RESET and HOLD as 1 in one
+write. When a write with its access phase in cycle a clears HOLD after the 16
+cycles have passed, the pair is in RUN from cycle a+2.
 
 6.5  Rollback
 -------------
@@ -694,14 +746,15 @@ after a reset therefore restores the reset state.
 
 Each pair has three read sources: the two fill slots (AXI read kinds 0 and 1)
 and the device load (kind 2). Inside a pair the classes are served in this
-order, highest first: device load, error refetch, demand fill, prefetch. At
-most one read is granted per cycle, and a read granted in cycle t is presented
-on AR in cycle t+1.
+order, highest first: device load, error refetch, demand fill, prefetch. Of
+two fill slots of the same class, slot 0 goes first. At most one read is
+granted per cycle, and a read granted in cycle t is presented on AR in cycle
+t+1.
 
 Between pairs, grants are weighted round-robin. Pair p has a weight of 1 to 4
 (``ARB_WEIGHT``) and keeps the grant for up to that many consecutive grants
-while it requests. A pair that is not in RUN gets no grant and is not counted
-as waiting.
+while it requests. After the block reset the round-robin order starts at
+pair 0. A pair that is not in RUN gets no grant and is not counted as waiting.
 
 Every requesting pair that is in RUN and not demoted is granted within four
 grants, its own included. The arbiter keeps a wait count per pair, the number
@@ -718,26 +771,28 @@ Each pair has a token bucket of depth D (``BUCKET`` [3:0], 1 to 15), which is
 full after a block reset and after a pair clear. While the bucket holds fewer
 than D tokens a refill counter runs, and each time it reaches P (``BUCKET``
 [31:16]) it adds one token and restarts. The counter is held at zero while the
-bucket is full, and the first refill comes P cycles after the first take. The table below lists what
-takes a token.
+bucket is full, and the first refill comes P cycles after the first take. A
+refill in the same cycle as a take counts as an available token. The table
+below lists what takes a token.
 
 =============================================  ======  ==============================
 Case                                           Tokens  When
 =============================================  ======  ==============================
-error refetch after a data error               1       when the refetch is decided
-error refetch after a tag parity invalidation  1       when the refetch is decided
-demand fill ending in an error response        1       at the error beat
-error refetch ending in an error response      1       at the error beat
+error refetch after a data error               1       the cycle after the decision
+error refetch after a tag parity invalidation  1       the cycle after the decision
+demand fill ending in an error response        1       the cycle after the error beat
+error refetch ending in an error response      1       the cycle after the error beat
 prefetch ending in an error response           0
 device load or store error                     0
 =============================================  ======  ==============================
 
 A pair is demoted as soon as its bucket holds fewer than D tokens, and
-promoted when it is full again. A demoted pair has at most one read in flight,
-counted from grant to last beat, and is granted only when no pair that is not
-demoted requests. A token taken with none left is an overdraw. The pair is
-then fenced and ends in FENCED (section 6.4). Two tokens can be taken in one
-cycle, and both count.
+promoted when it is full again. The arbiter treats a pair as demoted already
+in the cycle of its take. A demoted pair is granted only when it has no read
+in flight, counted from grant to last beat, and no pair that is not demoted
+requests. A token taken with none left is an overdraw, which the bucket
+reports in the cycle after the take. The pair is then fenced and ends in
+FENCED (section 6.4). Two tokens can be taken in one cycle, and both count.
 
 ``PAIR_STATUS`` shows the tokens and the demotion of each pair.
 
@@ -790,13 +845,15 @@ ARVALID, AWVALID and WVALID stay high with stable payload until accepted. The
 AW and W of one store are presented in the same cycle, and each is held until
 its own ready. W transfers follow the order of AW. Stores of one pair are
 written in program order. Stores of different pairs are taken round-robin,
-and their order is free.
+and their order is free. The pair whose store is taken next is chosen one
+cycle ahead, so a pair's write ready never depends on its own request in the
+same cycle. A pair that writes alone can issue one store per cycle.
 
 Buffer space for each ID is reserved before its request is issued.
 ``axi_r_ready_o`` and ``axi_b_ready_o`` are therefore high in all cycles outside
-reset.
-R beats of different IDs may interleave in any way, and responses are routed
-by ID. The master makes no exclusive or locked access.
+reset. R beats of different IDs may interleave in any way, and responses are
+routed by ID. R beats reach the pairs in their handshake cycle, without a
+register. The master makes no exclusive or locked access.
 
 9  Background Scrubber
 ======================
@@ -883,43 +940,56 @@ scrubber from source 4.
 
 Each pair has a record queue of four entries, and a storm in one pair cannot
 push out another pair's records. The events of a pair raised in one cycle are
-pushed in source order as space allows. A pop requested by
-``RECORD_POP`` in the same cycle frees its entry first. Each event that finds
-the queue full increments the pair's lost count, which saturates at 255.
+pushed in source order as space allows. A pop requested by ``RECORD_POP`` in
+the same cycle frees its entry first. Each event that finds the queue full
+increments the pair's lost count, which saturates at 255.
 
 Each event also increments its pair's 16-bit saturating counter of its type,
-whether its record was kept or lost. The counter of ``EVT_NONE`` stays zero.
-``PAIR_CTRL.CLR_COUNTERS`` clears the pair's counters and lost count, and the
-events of the same cycle are counted after the clear. Records stay queued until
-popped. Neither a pair reset nor a clear of the counters removes a record.
+whether its record was kept or lost. An event of type ``EVT_NONE`` is ignored.
+It makes no record, is not counted and is not lost, so the counter of
+``EVT_NONE`` stays zero. ``PAIR_CTRL.CLR_COUNTERS`` clears the pair's counters
+and lost count, and the events of the same cycle are counted after the clear.
+Records stay queued until popped. Neither a pair reset nor a clear of the
+counters removes a record.
 
+An event raised in cycle e is visible in the registers from cycle e+1.
 Software reads ``RECORD_W0`` to ``RECORD_W2`` and then writes ``RECORD_POP``.
-The head record reads zero when the queue is empty.
+``RECORD_W0``, ``RECORD_W1`` and ``RECORD_W2`` read zero when the queue is
+empty.
 
 10.3  Interrupts
 ----------------
 
-``irq_error_o[p]`` is high while pair p's record queue is not empty.
+``irq_error_o[p]`` is high while pair p's record queue is not empty. It
+changes in the same cycle as the count in ``RECORD_STATUS``, with no lag.
 ``irq_fatal_o[p]`` is high while pair p is FENCED or HELD or its golden state
-is unusable. Both are registered and follow their condition one cycle later.
+is unusable. It follows ``PAIR_STATUS`` one cycle later, so it rises in the
+second cycle of FENCED. The irq_fatal bit of ``PAIR_STATUS`` has the same
+delay.
 
 11  Register Map
 ================
 
 The registers sit on APB4 with zero wait states. PREADY is high in each
 access phase outside reset and low while the block is in reset. PPROT is
-accepted and ignored. Reserved bits read zero, and writes to them are ignored.
-A write takes effect in the cycle after its access phase.
+accepted and ignored, and so is PSTRB on a read. Reserved bits read zero, and
+writes to them are ignored. A write takes effect in the cycle after its access
+phase. This also holds for the commands ``PAIR_CTRL.RESET``,
+``PAIR_CTRL.CLR_COUNTERS`` and ``RECORD_POP``, so the next access already sees
+their result.
 
 An access ends with PSLVERR, and a write then changes nothing, in these cases:
 
-* an address that no register occupies,
+* an address that no register occupies (section 11.2),
+* an address with bits [1:0] not zero,
 * a write to a read-only register,
 * a write with PSTRB other than 4'hF,
-* a write with an illegal field value (a weight of 0 or above 4, a bucket
-  depth of 0, a refill period of 0, or a scrub interval of 0).
+* a write with an illegal field value (a weight of 0 or above 4 in any of the
+  four fields of ``ARB_WEIGHT``, a bucket depth of 0, a refill period of 0, or
+  a scrub interval of 0).
 
-A read of the write-only ``RECORD_POP`` returns zero without error.
+A read that ends with PSLVERR returns zero. A read of the write-only
+``RECORD_POP`` returns zero without error.
 
 11.1  Global registers
 ----------------------
@@ -946,9 +1016,13 @@ An address is inside the device region when ((address XOR device base) AND
 device mask) is zero. ``RETRY_WINDOW`` and ``SCRUB_INTERVAL`` have no effect in
 the base build.
 
-The refill period and the weights can be changed under traffic. The depth
-should be changed only while the pairs are held in reset, because the level of
-a bucket that is not full is not adjusted to a new depth.
+The refill period and the weights can be changed under traffic. A new refill
+period takes effect one cycle after the register changes. A bucket counts the
+tokens it has spent, so a new depth acts at once. A full bucket stays full,
+and a bucket that is not full holds the new depth less the tokens spent, or no
+token when the new depth does not exceed the tokens spent. The depth should be
+changed only while the pairs are held in reset, because a lower depth can
+leave a pair with no token and fence it at its next take.
 
 11.2  Pair registers
 --------------------
@@ -976,7 +1050,7 @@ Offset  Name                Access  Fields                                      
 ======  ==================  ======  ==========================================================  ======
 
 (1) Just after a block reset ``PAIR_STATUS`` reads 0x00008000 (state RESET,
-eight tokens). Offsets 0x1C and everything from 0x200 up are unmapped, as are
+eight tokens). Offset 0x1C and everything from 0x200 up are unmapped, as are
 0x008, 0x00C and 0x030 to 0x0FC. A pop of an empty queue has no effect.
 
 12  Resets
@@ -1002,9 +1076,10 @@ valid bits, replacement state and fill slots, the store buffer, the
 comparator and its delay lines, the commit queue, the replay slot, the retry
 count, and the pair's token bucket (to full), wait count and demotion. It
 does not touch the shared units, the registers, the record queue, the counters
-or another pair. Its sources are the software pair reset and the mismatch
-sequence of the base build. Because the drain comes first, no AXI4 response
-for the pair can arrive after the clear.
+or another pair. Its sources are the software pair reset, the mismatch
+sequence of the base build and the entry into FENCED after an overdraw.
+Because the drain comes first, no AXI4 response for the pair can arrive after
+the clear.
 
 12.3  Outputs during reset
 --------------------------
@@ -1039,6 +1114,10 @@ presented in that cycle is accepted. The cache is empty then, and the first
 fetch misses. After a pair reset ``PAIR_STATUS`` shows RUN, a full bucket and
 no demotion, and the pair's records and counters are unchanged.
 
+Inside the block, the AXI4 master takes a read or a store from the second
+cycle after the block reset. No pair can offer one earlier, because every
+pair spends its first 16 cycles in RESET.
+
 13  Meeting Points
 ==================
 
@@ -1049,9 +1128,12 @@ address or resource, or states that their order is free.
 Meeting                                           Outcome
 ================================================  ==================================================================
 fill row or tag write and a fetch read            the write wins, ``fetch_ready`` is low in that cycle
-a fetch and a line still filling                  the fetch waits for the slot, the fetch that missed gets its word
-                                                  forwarded, later fetches are answered once the line is valid
+a fetch and a line still filling                  the fetch that started the fill gets its word forwarded, a fetch
+                                                  that finds the line filling waits and is looked up again
 a fetch and a failed fill of its line             see section 4.5
+a demand fetch and a prefetch of its line         see section 4.2
+a data error and a fill slot claiming the way     no refetch at once, see section 4.4
+a next-line probe and a tag parity error          the probe is dropped, see section 4.3
 tag parity error in one way while another hits    the hit is discarded, the set invalidated, the fetch refetched
 two misses to one line                            one fill, the second fetch waits for it
 store and fetch on one address                    no coherence, the fetch can return the old word until the line
@@ -1071,49 +1153,57 @@ APB pop and an event of one pair in one cycle     the pop first, then the push
 ``CLR_COUNTERS`` and an event in one cycle        the clear first, then the event is counted
 mismatch and overdraw in one cycle                the overdraw wins, the pair ends in FENCED
 overdraw while draining after a mismatch          the drain ends in FENCED
-software pair reset and a mismatch or overdraw    the software reset wins, the pair ends in RUN, both events
-in one cycle                                      are recorded
+software pair reset and a mismatch or overdraw    the software reset wins and the pair ends in RUN, ``EVT_MISMATCH``
+in one cycle                                      is raised for a mismatch, ``EVT_TOKEN_FENCE`` is not raised
+software pair reset during DRAIN or RESET         see section 6.2
+software pair reset and overdraw in one DRAIN     see section 6.2
+token take and refill in one cycle                see section 7.2
 a second mismatch during DRAIN or RESTORE         ignored, the comparator is off
 fence and a fill slot waiting for its grant       the slot is freed, its way stays invalid
-fence and a granted fill or issued device load    the read completes during DRAIN, its data is not delivered
+fence and a grant in the same cycle               see section 6.2
+fence and a granted fill or issued device load    the read completes during DRAIN, its data is not delivered, a
+                                                  device load error still raises ``EVT_LOAD_ERROR``
 fence and a device load waiting for a store       the load is dropped, the store completes
 ================================================  ==================================================================
 
 14  Targets
 ===========
 
-The targets below are the requirements' figures. Each is measured by a test
-run by ``make test``, or by the make target named. The L2 model answers with
-its 20-cycle latency (AR handshake to first R beat) and without backpressure
-or gaps in these measurements.
+The targets below are the requirements' figures. Each is measured by the
+test or the make target named. The L2 model answers with its 20-cycle latency
+(AR handshake to first R beat) and without backpressure or gaps in these
+measurements.
 
 =====================================  ==========================  ==========================================  ============================
 Target                                 Requirement                 Measured as                                 Test
 =====================================  ==========================  ==========================================  ============================
-hit latency                            3 cycles, one fetch per     accept to response on hits, back-to-back    icache unit test,
-                                       cycle                       fetches                                     ``top_program_<name>``
+hit latency                            3 cycles, one fetch per     accept to response on hits, back-to-back    ``icache_latency``,
+                                       cycle                       fetches                                     ``top_target_hit_latency``
 corrected instruction after a          within 32 cycles            accept of the fetch that hits the flipped   ``top_target_corrected_32``
 single-bit data error on a hit in                                  word to its response, one pair running
 an idle system
-mismatch to restart                    within 120 cycles           main output t to the shadow core's          planned (rollback build)
-*(rollback build)*                                                 ``rst_n`` rising, less DRAIN cycles with
+mismatch to restart                    within 120 cycles           main output t to the shadow core's          ``top_target_restart_120``
+*(rollback build)*                                                 ``rst_n`` rising, less DRAIN cycles with    (rollback build)
                                                                    an AXI read or write outstanding
-victim throughput in the pair 0        at least 90% of quiet       instructions retired per cycle by pairs 1   ``top_target_storm_victims``
+victim throughput in the pair 0        at least 90% of quiet       instructions retired per cycle by pairs 1   ``top_target_storm``
 error storm                                                        to 3 over a fixed window, against the same
                                                                    run with pair 0's fills answered OKAY
-victim fill latency in the storm       every fill within 48        first cycle of the pair's read request      ``top_target_storm_victims``,
+victim fill latency in the storm       every fill within 48        first cycle of the pair's read request      ``top_target_storm``,
                                        cycles                      (``pair_arb_rd_req``) to the cycle after    ``top_r6_storm``
                                                                    its last R beat
-grant bound                            four fills                  grants to others while a pair in RUN and    arbiter unit test,
-                                                                   not demoted waits, at most three            ``make formal``
-sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      planned (scrubber build)
-                                       pipeline depth              port busy, fills in flight and N = 1
+grant bound                            four fills                  grants to others while a pair in RUN and    ``arbiter_r7``,
+                                                                   not demoted waits, at most three            ``arbiter_random``,
+                                                                                                               ``arbiter.sby``
+sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      ``top_scrub_sweep_busy``
+                                       pipeline depth              port busy, fills in flight and N = 1        (scrubber build)
 clock                                  575 MHz, slow corner        no negative slack after routing             ``make synth``, ``make pnr``
 =====================================  ==========================  ==========================================  ============================
 
 In the storm, every fill read of pair 0 is answered with SLVERR on its first
-beat, and pairs 1 to 3 run a loop larger than the cache. No target has been
-measured yet.
+beat, and pairs 1 to 3 run a loop larger than the cache. The test plan gives
+the status of each test. Note that a fill's line can hit only from the second
+cycle after its last R beat (section 4.2), one cycle later than the end point
+of the fill latency above.
 
 15  Protocol Models
 ===================

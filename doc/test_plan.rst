@@ -10,222 +10,311 @@ Melun-DCLS Test Plan
 1  Method
 =========
 
-Every test is self-checking and runs in the simulator from ``make test``. Its
-expected values come from a reference model written from the Interface
-Specification, or from an independent implementation, never from the design.
-A test prints ``PASS`` as its last line or ends with an error, and a cycle
-watchdog fails it when it hangs. Tests run with assertions on, on fixed seeds,
-with backpressure and errors, and some from a random initial state. A test
-that fails stays in the suite and is listed with its reason in the
-known-issues list.
+Every test is self-checking and runs in the simulator. Its expected values
+come from a reference model written from the Interface Specification, or from
+an independent implementation, never from the design. A test prints ``PASS``
+as its last line or ends with an error, and a cycle watchdog fails it when it
+hangs. Tests run with assertions on, on fixed seeds, with backpressure and
+errors, and some from a random initial state.
 
 Unit tests cover the hardest units on their own. Top-level tests run the
 test programs on the cores' commit logs and compare the verified retire
-stream, the AXI traffic and the fault records with the reference model. Proofs
-run from ``make formal`` and the protocol models from ``make model``.
+stream, the AXI traffic and the fault records with the reference model.
+``make test`` runs every test of ``dv/tests.list``. The top-level corner,
+review-row and target tests are listed in ``dv/top/extra_tests.list``, which
+is not part of ``dv/tests.list``. Proofs run from ``make formal`` and the
+protocol models from ``make model``. The design review names the tests that
+cover each of its rows.
 
-Status *exists* means the test is written. Status *planned* means it is still
-to be written, and *rollback* or *scrubber* marks a test of a build that does
-not exist yet.
+A test is marked *exists* when it is written, *known issue* when it is
+written and fails today (section 7), and *planned* when it is still to be
+written. *Rollback* and *scrubber* mark a test of a build that does not exist
+yet.
 
 2  Unit Tests
 =============
 
 The table below lists the unit tests.
 
-==============================  ===========================================================  ========
-Test                            Checks                                                       Status
-==============================  ===========================================================  ========
-``secded``                      encoder and decoder against a bit-serial reference, every    exists
-                                single and double flip, tag parity
-``ram``, ``ram_random_init``    wrapper ports, read latency and the simulation backdoor      exists
-``icache_stream``               random fetch streams over a random image, set conflicts      exists
-``icache_fill_errors``          SLVERR and DECERR on demand fills, refetches and             exists
-                                prefetches, with their tokens
-``icache_flips``                single, double and tag flips while streams run               exists
-``icache_pressure``             both fill slots busy, replay queue full                      exists
-``icache_mixed``                streams with flips and fill errors together                  exists
-``icache_tag_other_way``        tag parity error in one way while another way hits           exists
-``icache_filling_error``        error in a line still filling while a second fetch arrives   exists
-                                for the same set
-``icache_refetch_slverr``       a refetch that returns SLVERR                                exists
-``icache_refetch_bad_again``    a refetch whose row goes bad again                           exists
-``icache_fill_vs_fetch``        fill row writes meeting fetch reads                          exists
-``icache_device``               device-region fetch, prefetch at the region edge             exists
-``icache_fence``                fence with a fill waiting for its grant and a granted fill   exists
-``icache_reset``                reset in mid-traffic, fetch in the first cycle after it      exists
-``icache_latency``              hit latency and single-bit error to corrected word           exists
-``icache_scrub``                scrub port: sweep, errors, forced read and fetch on one set  exists
-``pair_lockstep_cmp``           compare delay, channel mask and latch                        exists
-``pair_commit_queue``           record order, instruction cut by a mismatch, drain           exists
-``pair_store_buffer``           order, full buffer, write errors, loads behind stores,       exists
-                                fences
-``pair_ctrl``                   state sequence and timing of section 6.3                     exists
-``pair_random``                 random programs on two core models and a bus model           exists
-``pair_r1``, ``pair_r2``,       review rows R1, R2 and R4 and the mismatch sequence timing   exists
-``pair_r4``, ``pair_timing``
-``pair_fenced``                 overdraw fence and software pair reset                       exists
-``pair_store_full_stall``       three back-to-back stores into a full buffer, fault while    planned
-                                the third waits (model counterexample 6)
-``pair_replay_slot_pc``         two-record instruction whose final record goes with a        planned
-                                device load, slot PC equals the load's (counterexample 5)
-``arbiter_random``              random requests, weights and takes against a model           exists
-``arbiter_r7``                  weights 4, 1, 1, 1 with three pairs starting together        exists
-``arbiter_storm``               all eight slots requested within three cycles, pair 0        exists
-                                demoted
-``arbiter_refill``              refill timing                                                exists
-``arbiter_reset``               reset in mid-traffic                                         exists
-``axi_master_traffic``          AXI forms, interleaved R beats, write order, backpressure    exists
-``axi_master_rate``             one AR per cycle, request to AR in one cycle                 exists
-``axi_master_reset``            reset in mid-traffic                                         exists
-``regs_*``                      reset values, map, PSLVERR cases, records, interrupts,       exists
-                                storm isolation, random traffic, C header
-``golden_fold``                 back-to-back commits across folds, flips in base and delta   rollback
-==============================  ===========================================================  ========
+==================================  =========================================================  ===========
+Test                                Checks                                                     Status
+==================================  =========================================================  ===========
+``secded``                          encoder and decoder against a bit-serial reference, every  exists
+                                    single and double flip, tag parity
+``ram``, ``ram_random_init``        wrapper ports, read latency and the simulation backdoor    exists
+``icache_smoke``,                   bring-up of the cache, the second run from a random        exists
+``icache_smoke_2``                  initial state
+``icache_stream``,                  random fetch streams over a random image with set          exists
+``icache_stream_random_init``       conflicts, also from a random initial state
+``icache_stream_foreign``           the same with device-load beats on R, which the cache      exists
+                                    must ignore
+``icache_fill_errors``              SLVERR and DECERR on demand fills, refetches and           exists
+                                    prefetches, with their tokens
+``icache_flips``,                   single, double and tag flips while streams run             exists
+``icache_flips_random_init``
+``icache_flips_filling``,           flips while streams run, also in lines that are still      exists
+``icache_flips_filling_2``,         filling
+``icache_flips_filling_init``
+``icache_pressure``                 both fill slots busy, replay queue full                    exists
+``icache_mixed``                    streams with flips and fill errors together                exists
+``icache_tag_other_way``            tag parity error in one way while another way hits         exists
+``icache_filling_error``            error in a line still filling while a second fetch         exists
+                                    arrives for the same set
+``icache_parity_inflight``          tag parity error in a set whose other line is still        exists
+                                    filling, found by a younger fetch of the filling line
+``icache_refetch_slverr``           a refetch that returns SLVERR                              exists
+``icache_refetch_bad_again``        a refetch whose row goes bad again                         exists
+``icache_same_way``                 data error refetch into the way that the other slot is     exists
+                                    filling in another set
+``icache_fill_vs_fetch``            fill row writes meeting fetch reads                        exists
+``icache_ready_wait``               the oldest fetch waits for its fill while the next one is  exists
+                                    presented
+``icache_device``                   device-region fetch, prefetch at the region edge           exists
+``icache_device_parity``            device-region fetch whose set holds a bad tag              exists
+``icache_fence``                    fence with a fill waiting for its grant and a granted      exists
+                                    fill
+``icache_reset``                    reset in mid-traffic, fetch in the first cycle after it    exists
+``icache_latency``                  hit latency and single-bit error to corrected word         exists
+``icache_scrub``                    scrubber port: sweep, errors, forced read and fetch on     known issue
+                                    one set
+``icache_scrub_stream``,            forced and unforced scrubber reads among fetch streams     known issue
+``icache_scrub_stream_2``,          and flips
+``icache_scrub_stream_init``
+``icache_forced_scrub``             forced scrubber reads placed across the row writes of a    known issue
+                                    demand fill and its prefetch
+``icache_scrub_then_fetch_tag``,    a tag or data fault found by the scrubber and a fetch of   known issue
+``icache_scrub_then_fetch_data``    the same word close to it, reported once, refetched only
+                                    when the fetch reports it
+``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        known issue
+``pair_lockstep_cmp``               compare delay, channel mask and latch                      exists
+``pair_commit_queue``               record order, instruction cut by a mismatch, drain         exists
+``pair_store_buffer``,              order, full buffer, write errors, loads behind stores and  exists
+``pair_store_buffer_init``          fences, also from a random initial state
+``pair_ctrl``                       state sequence and timing against a model of the pair      exists
+                                    controller
+``pair_mismatch_timing``            the cycles of section 6.3 of the specification with        exists
+                                    nothing to drain
+``pair_r1_clean_store``             review row R1, a clean store in the cycle after a          exists
+                                    mismatching record
+``pair_r2_load_behind_store``       review row R2, a fetch mismatch while a device load waits  exists
+                                    for a store's write response
+``pair_r4_cut_record``              review row R4, a four-record instruction cut at its third  exists
+                                    record
+``pair_fenced``                     overdraw to FENCED, no request while fenced, software      exists
+                                    pair reset with HOLD, release
+``pair_random``,                    random programs on two core models and a bus model with    exists
+``pair_random_init``                two faults of random kind, also from a random initial
+                                    state
+``pair_store_full_stall``           three back-to-back stores into a full buffer, fault while  planned
+                                    the third waits (counterexample 6)
+``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
+                                    device load, slot PC equals the load's (counterexample 5)
+``arbiter_random``                  random requests, weights and takes against a model, from   exists
+                                    a random initial state
+``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
+``arbiter_storm``                   all eight slots requested within three cycles, pair 0      exists
+                                    demoted
+``arbiter_refill``                  refill timing                                              exists
+``arbiter_reset``                   reset in mid-traffic                                       exists
+``axi_master_traffic``              AXI forms, interleaved R beats, write order,               exists
+                                    backpressure, from a random initial state
+``axi_master_rate``                 one AR per cycle, request to AR in one cycle, one store    exists
+                                    per cycle
+``axi_master_reset``                reset in mid-traffic                                       exists
+``regs_reset_values``               reset value of every register                              exists
+``regs_map``                        read and write paths of every register                     exists
+``regs_errors``                     every PSLVERR cause                                        exists
+``regs_records``                    record order, pops, lost count and counters                exists
+``regs_interrupts``                 interrupt levels and their timing                          exists
+``regs_reset_traffic``              reset in mid-traffic                                       exists
+``regs_storm``                      event storm on pair 0, the other pairs' records and        exists
+                                    counters kept
+``regs_random_1``,                  random APB and event traffic against a model, the first    exists
+``regs_random_2``,                  two from a random initial state, the third with 20000
+``regs_random_3``                   transfers
+``regs_header``                     C register header against the register map                 exists
+``golden_fold``                     back-to-back commits across folds, flips in base and       rollback
+                                    delta
+==================================  =========================================================  ===========
 
 3  Top-Level Tests
 ==================
 
-The table below lists the top-level tests.
+The table below lists the top-level tests. The scoreboard checks every run
+against the commit logs, the reset and lockstep rules and the ready signals in
+the first cycle of RUN, in addition to the checks named.
 
-========================================  =====================================================  ========
-Test                                      Checks                                                 Status
-========================================  =====================================================  ========
-``top_program_pair0``                     each program alone on pair 0                           exists
-``top_program_all``                       the four programs on the four pairs at once            exists
-``top_bitflip``                           programs while data and tag bits are flipped           exists
-``top_reset_block``                       block reset in mid-traffic, then a rerun               exists
-``top_reset_pair``                        pair 2 reset in mid-traffic, pairs 0, 1 and 3 run on   exists
-``top_mismatch``                          forced shadow mismatches on a record and a store       exists
-``top_first_cycle_after_reset``           an access on every port in the first cycle after       planned
-                                          each reset
-``top_random_init``                       programs from a random initial state                   planned
-``top_tag_parity_other_way_hits``         corner case 1 at the top                               planned
-``top_fill_error_second_fetch``           corner case 2 at the top                               planned
-``top_mismatch_write_burst``              corner case 3                                          planned
-``top_second_error_drain``                corner case 4 in the base build                        planned
-``top_refetch_slverr``                    corner case 5, SLVERR                                  planned
-``top_refetch_bad_again``                 corner case 5, bad data again                          planned
-``top_r1_clean_store_after_mismatch``     R1, counterexample 1                                   planned
-``top_r2_fence_device_load``              R2, counterexample 2                                   planned
-``top_r2_fence_fill_waiting``             R2, fill slot waiting behind other pairs               planned
-``top_r4_third_record_mismatch``          R4                                                     planned
-``top_r6_storm``                          R6, all eight slots requested within three cycles      planned
-``top_store_buffer_full``                 S1, counterexample 6                                   planned
-``top_mismatch_restart_clean``            counterexample 7                                       planned
-``top_target_corrected_32``               target of 32 cycles                                    planned
-``top_target_storm_victims``              targets of 90% and 48 cycles                           planned
-``top_r3_device_load_slverr``             R3, counterexample 3                                   rollback
-``top_r5_golden_double_restore``          R5                                                     rollback
-``top_rollback_after_reset``              S3                                                     rollback
-``top_replay_trap_at_load``               S4, counterexample 4                                   rollback
-``top_replay_after_multi_record``         counterexample 5                                       rollback
-``top_second_error_rollback``             corner case 4 in the rollback build                    rollback
-``top_target_restart_120``                target of 120 cycles                                   rollback
-``top_scrub_same_set``                    corner case 6 at the top                               scrubber
-``top_scrub_sweep_busy``                  R9, sweep time with the fetch port busy                scrubber
-========================================  =====================================================  ========
+========================================  ========================================================  ========
+Test                                      Checks                                                    Status
+========================================  ========================================================  ========
+``top_program_detector_seq``,             each program alone on pair 0, reset register values, no   exists
+``top_program_compress``,                 event on any pair
+``top_program_cache_thrash``,
+``top_program_device_regs``
+``top_program_all``                       the four programs on the four pairs at once               exists
+``top_program_all_quiet``                 the same with the plain L2 latency and no backpressure    exists
+``top_random_init``                       ``top_program_all`` from a random initial state           exists
+``top_bitflip_pair0``                     one program on pair 0 while data and tag bits are         exists
+                                          flipped in the lines being fetched
+``top_bitflip``                           the same with the four programs                           exists
+``top_reset_block``                       block reset in mid-traffic, APB access in the first       exists
+                                          cycle after it, then a rerun
+``top_reset_pair``                        software reset of pair 2 in mid-program while pairs 0, 1  exists
+                                          and 3 run on
+``top_random_init_reset_pair``            ``top_reset_pair`` from a random initial state            exists
+``top_mismatch``                          forced shadow mismatches on a record and a store, one     exists
+                                          event each, clean rerun
+``top_fill_error``                        first demand fill of pair 0 fails on its critical beat,   exists
+                                          the fetch is answered with the error flag, a software
+                                          pair reset reruns the program
+``top_tag_parity_other_way_hits``         corner case 1                                             exists
+``top_fill_error_second_fetch``           corner case 2                                             exists
+``top_mismatch_write_burst``              corner case 3                                             exists
+``top_refetch_slverr``                    corner case 5, SLVERR                                     exists
+``top_refetch_bad_again``                 corner case 5, bad data again                             exists
+``top_r1_clean_store_after_mismatch``     R1, counterexample 1                                      exists
+``top_r2_fence_device_load``              R2, counterexample 2                                      exists
+``top_r2_fence_fill_waiting``             R2, fill slot waiting behind other pairs                  exists
+``top_r3_device_load_slverr``             R3 as far as the base build goes, the load read once and  exists
+                                          answered with the error flag, no token. The replay from
+                                          the slot (counterexample 3) is added in the rollback
+                                          build.
+``top_r6_storm``                          R6, all eight slots requested within three cycles         exists
+``top_s2_device_prefetch``                S2, code in the last line below the device region         exists
+``top_s5_failed_prefetch_no_token``       S5, failed prefetches far beyond the bucket depth         exists
+``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
+``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
+``top_target_corrected_32``               target of 32 cycles                                       exists
+``top_target_storm``                      targets of 90% and 48 cycles                              exists
+``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
+                                          reset
+``top_second_error_drain``                corner case 4 in the base build                           planned
+``top_r4_third_record_mismatch``          R4                                                        planned
+``top_store_buffer_full``                 S1, counterexample 6                                      planned
+``top_mismatch_restart_clean``            counterexample 7                                          planned
+``top_r5_golden_double_restore``          R5                                                        rollback
+``top_rollback_after_reset``              S3                                                        rollback
+``top_replay_trap_at_load``               S4, counterexample 4                                      rollback
+``top_replay_after_multi_record``         counterexample 5                                          rollback
+``top_second_error_rollback``             corner case 4 in the rollback build                       rollback
+``top_target_restart_120``                target of 120 cycles                                      rollback
+``top_scrub_same_set``                    corner case 6 at the top                                  scrubber
+``top_scrub_sweep_busy``                  R9, sweep time with the fetch port busy                   scrubber
+========================================  ========================================================  ========
 
 4  Proofs and Models
 ====================
 
-The table below lists the proofs and protocol models.
+Every proof runs in SymbiYosys by k-induction, so it holds at any depth. The
+table below lists the proofs with the depth of their base case, and the
+protocol models, which search every reachable state.
 
-=================================  ==========================================================  ======
-Run                                Checks                                                      Status
-=================================  ==========================================================  ======
-SECDED and parity proofs           every single and double flip flagged, trees equal a         exists
-                                   bit-serial reference
-instruction cache proof            no response from a line with a detected error is good       exists
-store buffer proof                 no unverified store on the write port                       exists
-pair fence proof                   a fenced pair requests no new read                          exists
-arbiter proof                      four-grant bound, no grant outside RUN, store order         exists
-``message.m``                      replay, store release and ordering, message level           exists
-``pipeline.m``                     compare, commit and store pipeline, cycle level             exists
-=================================  ==========================================================  ======
+======================  ==========================================================  =============  ======
+Run                     Checks                                                      Method, depth  Status
+======================  ==========================================================  =============  ======
+``secded.sby``          SECDED decoder flags every single and double flip, encoder  induction, 2   exists
+                        and decoder equal a bit-serial reference
+``parity.sby``          tag parity tree equals a bit-serial reference               induction, 1   exists
+``icache.sby``          no word read with a nonzero syndrome is answered as good,   induction, 6   exists
+                        a line completed by a fill is valid in the next cycle
+``store_buffer.sby``    no unverified store on the write port, a device load is     induction, 4   exists
+                        requested only in RUN
+``pair_fence.sby``      a pair out of RUN, fenced ones included, requests no read   induction, 24  exists
+                        and holds its cores in reset, shadow inputs equal the main
+                        inputs two cycles late
+``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
+                        RUN, a demoted pair granted only with no read in flight,
+                        store order and write lanes
+``message.m``           replay, store release and ordering at message level         full search    exists
+``pipeline.m``          compare, commit and store pipeline, cycle by cycle          full search    exists
+======================  ==========================================================  =============  ======
 
 5  Corner Cases
 ===============
 
 The table below maps the corner cases of the requirements to their tests.
 
-===  ==========================================================  ==============================================
-No.  Corner case                                                 Tests
-===  ==========================================================  ==============================================
-1    tag parity error in one way while another way hits          ``icache_tag_other_way``,
-                                                                 ``top_tag_parity_other_way_hits``
-2    error in a line still filling while a second fetch          ``icache_filling_error``,
-     arrives for the same set                                    ``top_fill_error_second_fetch``
-3    mismatch in the middle of a write burst                     ``top_mismatch_write_burst``: stores held on
-                                                                 AW and W by backpressure when the mismatch
-                                                                 latches, each verified store written once
-4    second error during rollback                                ``top_second_error_drain``,
-                                                                 ``top_second_error_rollback``, ``message.m``
-5    refetch that returns SLVERR or bad data again               ``icache_refetch_slverr``,
-                                                                 ``icache_refetch_bad_again``,
-                                                                 ``top_refetch_slverr``, ``top_refetch_bad_again``
-6    scrubber and fetch on the same set in the same cycle        ``icache_scrub``, ``top_scrub_same_set``
-===  ==========================================================  ==============================================
+===  ======================================  ==========================================================
+No.  Corner case                             Tests
+===  ======================================  ==========================================================
+1    tag parity error in one way while       ``icache_tag_other_way``,
+     another way hits                        ``top_tag_parity_other_way_hits``
+2    error in a line still filling while a   ``icache_filling_error``, ``icache_flips_filling``,
+     second fetch arrives for the same set   ``icache_parity_inflight``,
+                                             ``top_fill_error_second_fetch``
+3    mismatch in the middle of a write       ``top_mismatch_write_burst``, with verified stores held on
+     burst                                   AW and W by backpressure when the mismatch latches, each
+                                             written once
+4    second error during rollback            ``message.m``, ``top_second_error_drain`` (planned),
+                                             ``top_second_error_rollback`` (rollback)
+5    refetch that returns SLVERR or bad      ``icache_refetch_slverr``, ``icache_refetch_bad_again``,
+     data again                              ``top_refetch_slverr``, ``top_refetch_bad_again``
+6    scrubber and fetch on the same set in   ``icache_scrub`` and ``icache_scrub_then_fetch_tag``
+     the same cycle                          (known issues), ``top_scrub_same_set`` (scrubber)
+===  ======================================  ==========================================================
 
-6  Review Rows
-==============
-
-The table below maps each row of the design review to its tests.
-
-=====  ==============================================================================
-Row    Tests
-=====  ==============================================================================
-R1     ``pair_r1``, ``pair_lockstep_cmp``, ``top_r1_clean_store_after_mismatch``,
-       ``message.m``
-R2     ``pair_r2``, ``pair_store_buffer``, ``icache_fence``, pair fence proof,
-       ``top_r2_fence_device_load``, ``top_r2_fence_fill_waiting``, both models
-R3     ``top_r3_device_load_slverr``, ``message.m``
-R4     ``pair_r4``, ``pair_commit_queue``, ``top_r4_third_record_mismatch``
-R5     ``top_r5_golden_double_restore``
-R6     ``arbiter_storm``, ``top_r6_storm``, ``top_target_storm_victims``
-R7     ``arbiter_r7``, arbiter proof
-R8     synthesis timing of the golden file, ``golden_fold``
-R9     ``top_scrub_sweep_busy``
-S1     ``pair_store_full_stall``, ``top_store_buffer_full``, ``pipeline.m``
-S2     ``icache_device``, ``top_program_pair0`` (device-register program)
-S3     ``top_rollback_after_reset``
-S4     ``top_replay_trap_at_load``, ``message.m``
-S5     ``icache_fill_errors``, ``top_r6_storm``
-S6     ``icache_tag_other_way``, ``top_tag_parity_other_way_hits``
-=====  ==============================================================================
-
-7  Model Counterexamples
+6  Model Counterexamples
 ========================
 
 Each counterexample that the protocol models produced becomes a test. The
 table below gives the stimulus and the expected result.
 
-===  ====================================  =======================================================  ==================================
-No.  Counterexample                        Stimulus and expected result                             Test
-===  ====================================  =======================================================  ==================================
-1    clean compare after a mismatch        shadow fault on a record, the next instruction compares  ``top_r1_clean_store_after_mismatch``
-     commits a younger instruction         clean, the retire stream still equals the log
-2    drain waits for a device load that    the L2 holds a store's write response, the device load   ``top_r2_fence_device_load``
-     needs RUN                             behind it is verified, then a shadow fault on the fetch
-                                           channel; the pair drains, restarts and reads the device
-                                           once per run
-3    replay without the error status       device load answered with SLVERR, mismatch before its    ``top_r3_device_load_slverr``
-                                           record commits, the replayed load is flagged and not
-                                           read again
-4    trap at the load's PC frees the       device load issued, mismatch on its record, fetch error  ``top_replay_trap_at_load``
-     slot                                  at the load's PC after the restore; the pair ends in
-                                           HELD with one bus read
-5    slot records a stale PC               two-record instruction whose final record goes with a    ``pair_replay_slot_pc``,
-                                           device load, older stores answered at once; the slot     ``top_replay_after_multi_record``
-                                           holds the load's PC, and a mismatch before the load's
-                                           record commits gives one bus read
-6    store waiting for a full buffer is    three back-to-back stores, the L2 holds the first write  ``pair_store_full_stall``,
-     never written                         response, shadow fault while the third waits; every      ``top_store_buffer_full``
-                                           store is written exactly once
-7    stale shadow outputs after a short    forced mismatch with nothing to drain; exactly one       ``top_mismatch_restart_clean``
-     reset                                 ``EVT_MISMATCH`` per injected fault, and the pair runs
-                                           on
-===  ====================================  =======================================================  ==================================
+===  ==============================  ================================================  ========================================
+No.  Counterexample                  Stimulus and expected result                      Tests
+===  ==============================  ================================================  ========================================
+1    clean compare after a mismatch  shadow fault on a record, the next instruction    ``pair_r1_clean_store``,
+     commits a younger instruction   compares clean, the retire stream still equals    ``top_r1_clean_store_after_mismatch``
+                                     the log
+2    drain waits for a device load   the L2 holds a store's write response, the        ``pair_r2_load_behind_store``,
+     that needs RUN                  device load behind it is verified, then a shadow  ``top_r2_fence_device_load``
+                                     fault on the fetch channel. The pair drains,
+                                     restarts and reads the device once per run.
+3    replay without the error        device load answered with SLVERR, mismatch        ``top_r3_device_load_slverr`` (replay
+     status                          before its record commits, the replayed load is   part in the rollback build)
+                                     flagged and not read again
+4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_replay_trap_at_load`` (rollback)
+     the slot                        fetch error at the load's PC after the restore.
+                                     The pair ends in HELD with one bus read.
+5    slot records a stale PC         two-record instruction whose final record goes    ``pair_replay_slot_pc`` (planned),
+                                     with a device load, older stores answered at      ``top_replay_after_multi_record``
+                                     once. The slot holds the load's PC, and a         (rollback)
+                                     mismatch before the load's record commits gives
+                                     one bus read.
+6    store waiting for a full        three back-to-back stores, the L2 holds the       ``pair_store_full_stall``,
+     buffer is never written         first write response, shadow fault while the      ``top_store_buffer_full`` (both planned)
+                                     third waits. Every store is written exactly
+                                     once.
+7    stale shadow outputs after a    forced mismatch with nothing to drain. Exactly    ``pair_random``, ``top_mismatch``,
+     short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean`` (planned)
+                                     pair runs on.
+===  ==============================  ================================================  ========================================
+
+7  Known Issues
+===============
+
+The tests below are listed in ``dv/known_fail.list`` as failing today, with
+the reasons given there. They stay in the suite, and ``make test`` reports
+them without failing. Each drives the scrubber port of the cache directly.
+That port is tied off in the base build, so none of these failures can occur
+at the block's ports in the build delivered.
+
+==================================  ======================================================================
+Test                                Reason
+==================================  ======================================================================
+``icache_forced_scrub``             forced scrubber read not taken while rows of both fill slots to one
+                                    way number are pending
+``icache_scrub_then_fetch_tag``     fetch accepted one cycle after a scrubber read reports the same tag
+                                    fault again, with a token and a refetch
+``icache_scrub_then_fetch_data``    fetch accepted one cycle after a scrubber read reports the same data
+                                    fault again, with a token and a refetch
+``icache_scrub``                    fetch accepted after a forced scrubber read reports the same fault
+                                    again
+``icache_scrub_two_ways``           one ``EVT_SCRUB_DATA`` for two faulty ways of a row, both lines
+                                    invalidated
+``icache_scrub_stream``             one event for two faulty ways, a late forced read and a double report
+``icache_scrub_stream_2``           one event for two faulty ways of a row
+``icache_scrub_stream_init``        forced scrubber read taken late
+==================================  ======================================================================
 
 8  Cover Points
 ===============

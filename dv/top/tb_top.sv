@@ -136,6 +136,10 @@ module tb_top;
       .pslverr_i(apb_pslverr)
   );
 
+  // Checkers of the pair units and the fault unit
+  mln_pair_binds u_pair_binds ();
+  mln_regs_binds u_regs_binds ();
+
   mln_tb_scoreboard u_scoreboard (
       .clk_i        (clk),
       .rst_ni       (rst_n),

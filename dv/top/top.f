@@ -11,6 +11,12 @@ rtl/mln_lockstep_cmp_checker.sv
 rtl/mln_pair_checker.sv
 rtl/mln_pair_ctrl_checker.sv
 rtl/mln_store_buffer_checker.sv
+dv/pair/mln_lockstep_cmp_binds.sv
+dv/pair/mln_commit_queue_binds.sv
+dv/pair/mln_store_buffer_binds.sv
+dv/pair/mln_pair_ctrl_binds.sv
+dv/pair/mln_pair_binds.sv
+dv/regs/mln_regs_binds.sv
 dv/top/mln_tb_pkg.sv
 dv/top/mln_tb_core.sv
 dv/top/mln_tb_l2.sv
