@@ -12,6 +12,7 @@ JOBS    ?= $(shell nproc)
 include tools/tools.mk
 -include dv/top/top.mk
 include mutants/mutants.mk
+include dv/coverage.mk
 
 .PHONY: all ci lint test elab formal model synth clean tools-check
 
