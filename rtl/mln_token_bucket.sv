@@ -78,10 +78,11 @@ module mln_token_bucket #(
   assign spent_after_take   = {1'b0, spent_after_refill} + (BUCKET_W + 1)'(take_count);
   assign overdraw_d         = (BUCKET_W'(take_count) > available);
 
-  // Clip to the depth, also when software has just lowered it
+  // An overdraw empties the bucket. Spent tokens above a lowered depth are
+  // kept, so they are refilled before the bucket holds tokens again.
   always_comb begin
-    if (overdraw_d || (spent_after_take > {1'b0, depth_i})) begin
-      spent_d = depth_i;
+    if (overdraw_d) begin
+      spent_d = (spent_after_refill > depth_i) ? spent_after_refill : depth_i;
     end else begin
       spent_d = spent_after_take[BUCKET_W-1:0];
     end
