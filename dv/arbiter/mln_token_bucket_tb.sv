@@ -1,5 +1,5 @@
 // ============================================================================
-// mln_token_mln_token_bucket_tb.sv : token bucket against a spent-count model
+// mln_token_bucket_tb.sv : token bucket against a spent-count model
 // ============================================================================
 
 module mln_token_bucket_tb;
