@@ -20,9 +20,7 @@ errors, and some from a random initial state.
 Unit tests cover the hardest units on their own. Top-level tests run the
 test programs on the cores' commit logs and compare the verified retire
 stream, the AXI traffic and the fault records with the reference model.
-``make test`` runs every test of ``dv/tests.list``. The top-level corner,
-review-row and target tests are listed in ``dv/top/extra_tests.list``, which
-is not part of ``dv/tests.list``. Proofs run from ``make formal`` and the
+``make test`` runs every test of ``dv/tests.list``. Proofs run from ``make formal`` and the
 protocol models from ``make model``. The design review names the tests that
 cover each of its rows.
 

@@ -10,7 +10,7 @@ MUTANTS_BUILD   ?= $(BUILD)/mutants
 MUTANTS_COUNT   ?= 30
 MUTANTS_SEED    ?= 1
 MUTANTS_TIMEOUT ?= 900
-MUTANTS_TESTS   := dv/tests.list $(wildcard $(TOP_TESTS))
+MUTANTS_TESTS   := dv/tests.list
 
 # Test programs only when a top-level test is enabled
 MUTANTS_DEPS    := $(if $(filter top_%,$(shell cat $(MUTANTS_ENABLED) 2>/dev/null)),$(TOP_TEST_DEPS))

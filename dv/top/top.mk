@@ -5,7 +5,6 @@
 TOP_BUILD    := $(BUILD)/top
 TOP_CASES    := dv/tests/cases
 TOP_LIST     := dv/top/top.f
-TOP_TESTS    := dv/top/top_tests.list
 
 # ----------------------------------------------------------------------------
 # Programs and their link addresses
@@ -35,7 +34,7 @@ TOP_COMMITS := $(TOP_PROGRAMS:%=$(TOP_BUILD)/%.commit)
 
 TOP_TEST_DEPS += $(TOP_IMAGES) $(TOP_COMMITS)
 
-.PHONY: top-programs top-run top-tests top-verilator top-clean
+.PHONY: top-programs top-run top-verilator top-clean
 .SECONDARY: $(TOP_ELFS)
 
 top-programs: $(TOP_IMAGES) $(TOP_COMMITS)
@@ -69,12 +68,6 @@ TOP_ARGS ?=
 
 top-run: $(TOP_TEST_DEPS)
 	$(SIM_RUN) -f $(TOP_LIST) --top tb_top --seed $(SEED) +TEST=$(TEST) $(TOP_ARGS)
-
-# Every line of the top-level test list, logs in $(TOP_BUILD)/test
-top-tests: tools-check $(TOP_TEST_DEPS)
-	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  SIM_RANDOM_INIT_MODULE="$(SIM_RANDOM_INIT_MODULE)" BUILD=$(TOP_BUILD) JOBS=$(JOBS) \
-	  bash dv/run_tests.sh $(TOP_TESTS) dv/known_fail.list $(ONLY)
 
 # Verilator build of the same testbench, for coverage runs:
 # $(TOP_BUILD)/obj/tb_top +TEST=program_all +SEED=5

@@ -8,21 +8,23 @@
 task automatic corner_flip_filling_row(int unsigned pair, logic [ADDR_W-1:0] line,
                                        logic [ADDR_W-1:0] addr, longint unsigned after,
                                        output int way, output bit mid_fill);
-  logic [ROW_BITS-1:0] rows[CACHE_WAYS];
-  longint unsigned     start;
-  int unsigned         kind;
-  bit                  found;
+  logic            [ROW_BITS-1:0] rows  [CACHE_WAYS];
+  longint unsigned                start;
+  int unsigned                    kind;
+  bit                             found;
   way      = -1;
   mid_fill = 1'b0;
   found    = 1'b0;
 
   // The fill's read on the bus
-  start = cycle;
+  start    = cycle;
   while (!found && cycle < start + 20_000) begin
     @(negedge clk);
     for (int k = 0; k < CORNER_FILL_SLOTS; k++) begin
-      if (corner_open_valid[pair][k] && corner_open[pair][k].issued &&
-          corner_open[pair][k].request >= after && corner_same_line(corner_open[pair][k].addr, line)) begin
+      corner_read_t read;
+      read = corner_open[pair][k];
+      if (!corner_open_valid[pair][k] || !read.issued || read.request < after) continue;
+      if (corner_same_line(read.addr, line)) begin
         kind  = k;
         found = 1'b1;
       end
@@ -54,41 +56,40 @@ task automatic corner_flip_filling_row(int unsigned pair, logic [ADDR_W-1:0] lin
 endtask
 
 task automatic test_corner_fill_error_second_fetch();
-  mln_tb_program      program_h;
-  int unsigned        pair;
-  int unsigned        set_a;
-  int unsigned        set_b;
-  int unsigned        set_c;
-  logic [ADDR_W-1:0]  resident;
-  logic [ADDR_W-1:0]  filling;
-  logic [ADDR_W-1:0]  fresh;
-  logic [ADDR_W-1:0]  failing;
-  logic [ADDR_W-1:0]  filler;
-  int unsigned        wait_a;
-  int unsigned        wait_b;
-  int unsigned        wait_c;
-  int                 resident_way;
-  int                 fresh_way;
-  bit                 mid_fill;
-  longint unsigned    start_a;
-  longint unsigned    start_b;
-  longint unsigned    start_c;
-  int unsigned        refetch_request;
-  int unsigned        filling_done;
-  mln_tb_error_rule_t rule;
-  int unsigned        expected[EVT_TYPES];
-  tb_record_t         records[$];
-  int unsigned        lost;
+  mln_tb_program                   program_h;
+  int unsigned                     pair;
+  int unsigned                     set_a;
+  int unsigned                     set_b;
+  int unsigned                     set_c;
+  logic               [ADDR_W-1:0] resident;
+  logic               [ADDR_W-1:0] filling;
+  logic               [ADDR_W-1:0] fresh;
+  logic               [ADDR_W-1:0] failing;
+  logic               [ADDR_W-1:0] filler;
+  int unsigned                     wait_a;
+  int unsigned                     wait_b;
+  int unsigned                     wait_c;
+  int                              resident_way;
+  int                              fresh_way;
+  bit                              mid_fill;
+  longint unsigned                 start_a;
+  longint unsigned                 start_b;
+  longint unsigned                 start_c;
+  int unsigned                     refetch_request;
+  mln_tb_error_rule_t              rule;
+  int unsigned                     expected        [EVT_TYPES];
+  tb_record_t                      records         [        $];
+  int unsigned                     lost;
 
-  pair     = rng.below(NUM_PAIRS);
-  set_a    = rng.range(4, 40);
-  set_b    = set_a + 30;
-  set_c    = set_a + 60;
-  resident = corner_line(0, set_a);
-  filling  = corner_line(1, set_a);
-  fresh    = corner_line(0, set_b);
-  failing  = corner_line(0, set_c);
-  filler   = corner_line(3, 120);
+  pair      = rng.below(NUM_PAIRS);
+  set_a     = rng.range(4, 40);
+  set_b     = set_a + 30;
+  set_c     = set_a + 60;
+  resident  = corner_line(0, set_a);
+  filling   = corner_line(1, set_a);
+  fresh     = corner_line(0, set_b);
+  failing   = corner_line(0, set_c);
+  filler    = corner_line(3, 120);
 
   // Program: A) data error on a resident line while another line of its
   // set fills, B) flipped first row of a line still filling, C) SLVERR on
@@ -150,7 +151,6 @@ task automatic test_corner_fill_error_second_fetch();
 
   // A) timing of the refetch against the fill of the other line
   refetch_request = 0;
-  filling_done    = 0;
   foreach (corner_reads[i]) begin
     corner_read_t read;
     read = corner_reads[i];
@@ -159,9 +159,8 @@ task automatic test_corner_fill_error_second_fetch();
       refetch_request = int'(read.request - start_a);
     end
     if (corner_same_line(read.addr, filling)) begin
-      filling_done = int'(read.last - start_a);
-      $display("other line of the set: requested +%0d, on AR +%0d, last beat +%0d", read.request - start_a,
-               read.issue - start_a, read.last - start_a);
+      $display("other line of the set: requested +%0d, on AR +%0d, last beat +%0d",
+               read.request - start_a, read.issue - start_a, read.last - start_a);
     end
   end
   for (int i = 0; i < corner_fetches[pair].size(); i++) begin
@@ -176,27 +175,24 @@ task automatic test_corner_fill_error_second_fetch();
   $display("resident line refetch requested at +%0d", refetch_request);
   if (refetch_request == 0) fail("no error refetch of the corrupted resident line");
   if (corner_way_of(pair, resident) != resident_way) begin
-    fail($sformatf("resident line refetched into way %0d, expected way %0d", corner_way_of(pair, resident),
-                   resident_way));
+    fail($sformatf("resident line refetched into another way than %0d", resident_way));
   end
   if (corner_count_reads(pair, filling, start_a, start_b) != 1) fail("line of the set read twice");
 
   // B) one refetch of the fresh line
   if (corner_count_reads(pair, fresh, start_b, start_c) != 2) begin
-    fail($sformatf("fresh line read %0d times, expected a fill and one refetch",
-                   corner_count_reads(pair, fresh, start_b, start_c)));
+    fail("fresh line not read exactly twice, by its fill and one refetch");
   end
 
   // C) the critical word came from the good beat, the waiting fetch refilled
   if (corner_count_reads(pair, failing, start_c, cycle) != 2) begin
-    fail($sformatf("failing line read %0d times, expected the failed fill and one more",
-                   corner_count_reads(pair, failing, start_c, cycle)));
+    fail("failing line not read exactly twice, by the failed fill and one more");
   end
 
   // Events in order, one token each
   pop_records(pair, records, lost);
   if (records.size() != 3 || lost != 0) begin
-    fail($sformatf("pair %0d: %0d records and %0d lost, expected three", pair, records.size(), lost));
+    fail($sformatf("pair %0d: %0d records, %0d lost, expected 3", pair, records.size(), lost));
   end else begin
     corner_check_record(pair, records[0], EVT_DATA_SINGLE, -1, resident_way, set_a, resident + 40,
                         "resident line");
@@ -207,7 +203,7 @@ task automatic test_corner_fill_error_second_fetch();
   end
   expected = '{default: 0};
   expected[EVT_DATA_SINGLE] = 2;
-  expected[EVT_FILL_ERROR]  = 1;
+  expected[EVT_FILL_ERROR] = 1;
   corner_expect_counters(pair, expected);
   corner_expect_bucket(pair, CORNER_FULL_BUCKET - 3, "after two refetches and a failed fill");
   corner_check_others(pair, 1'b0);

@@ -3,33 +3,35 @@
 // ============================================================================
 
 task automatic test_corner_mismatch_write_burst();
+  // verilog_format: off
   localparam int unsigned STORES_PER_PASS = 6;
   localparam int unsigned PASSES          = 10;
   localparam int unsigned FAULTY_STORE    = 31;
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  logic [ADDR_W-1:0] head;
-  logic [ADDR_W-1:0] body;
-  int unsigned       store_count;
-  int unsigned       fault_index;
-  int unsigned       stores_before;
-  longint unsigned   diverge;
-  longint unsigned   fence;
-  longint unsigned   rerun;
-  int unsigned       run_traces;
-  int unsigned       run_writes;
-  int unsigned       drain_writes;
-  int unsigned       count;
-  tb_record_t        records[$];
-  int unsigned       lost;
-  mln_core_in_t      main_in;
+  // verilog_format: on
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  logic            [ADDR_W-1:0] head;
+  logic            [ADDR_W-1:0] body;
+  int unsigned                  store_count;
+  int unsigned                  fault_index;
+  int unsigned                  stores_before;
+  longint unsigned              diverge;
+  longint unsigned              fence;
+  longint unsigned              rerun;
+  int unsigned                  run_traces;
+  int unsigned                  run_writes;
+  int unsigned                  drain_writes;
+  int unsigned                  count;
+  tb_record_t                   records       [$];
+  int unsigned                  lost;
+  mln_core_in_t                 main_in;
 
   pair = rng.below(NUM_PAIRS);
   head = corner_line(0, rng.range(0, 60));
   body = corner_line(1, rng.range(64, 127));
 
   // Store-heavy loop: six stores and two register writes per pass
-  program_h   = corner_program("store_loop");
+  program_h = corner_program("store_loop");
   store_count = 0;
   fault_index = 0;
   corner_words(program_h, head, 0, 8);
@@ -66,16 +68,16 @@ task automatic test_corner_mismatch_write_burst();
   diverge = corner_data_diverge[pair];
   fence   = corner_fence_cycle[pair];
   rerun   = corner_runs[pair][1].released;
-  $display("store data differs at %0d, main core reset at %0d, rerun at %0d", diverge, fence, rerun);
+  $display("store data differs at %0d, main core reset at %0d, rerun at %0d", diverge, fence,
+           rerun);
   if (diverge == 0 || fence != diverge + 2) begin
-    fail($sformatf("main core reset at %0d for a shadow store differing at %0d, expected two cycles later",
-                   fence, diverge));
+    fail($sformatf("main core reset at %0d for a store differing at %0d", fence, diverge));
   end
   if (corner_ready_latch[pair] !== 2'b00) begin
-    fail($sformatf("fetch_ready and data_ready %b in the cycle the mismatch latched",
-                   corner_ready_latch[pair]));
+    fail($sformatf("fetch_ready and data_ready %b at the latch", corner_ready_latch[pair]));
   end
-  if (rerun < fence + PAIR_RESET_CYCLES + 1) fail($sformatf("rerun only %0d cycles after the fence", rerun - fence));
+  if (rerun < fence + PAIR_RESET_CYCLES + 1)
+    fail($sformatf("rerun only %0d cycles after the fence", rerun - fence));
 
   // Exactly the stores older than the faulty one, each once
   stores_before = 0;
@@ -86,16 +88,14 @@ task automatic test_corner_mismatch_write_burst();
   $display("first run: %0d records committed, %0d stores written, %0d of them during the drain",
            run_traces, run_writes, drain_writes);
   if (run_traces != fault_index) begin
-    fail($sformatf("first run committed %0d records, expected the %0d before the faulty store",
-                   run_traces, fault_index));
+    fail($sformatf("first run committed %0d records, expected %0d", run_traces, fault_index));
   end
   if (run_writes != stores_before) begin
     fail($sformatf("first run wrote %0d stores, expected %0d", run_writes, stores_before));
   end
   if (drain_writes == 0) fail("no verified store was still queued at the fence");
   if (corner_count_writes(pair, rerun, cycle) != store_count) begin
-    fail($sformatf("rerun wrote %0d stores, expected %0d", corner_count_writes(pair, rerun, cycle),
-                   store_count));
+    fail($sformatf("rerun did not write its %0d stores", store_count));
   end
 
   // One mismatch on the data channel, pair running again

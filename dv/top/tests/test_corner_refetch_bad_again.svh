@@ -3,22 +3,22 @@
 // ============================================================================
 
 task automatic test_corner_refetch_bad_again();
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  int unsigned       set;
-  logic [ADDR_W-1:0] line;
-  logic [ADDR_W-1:0] target;
-  logic [ADDR_W-1:0] filler;
-  int unsigned       first_wait;
-  int unsigned       second_fetch;
-  int                way;
-  longint unsigned   flip_cycle;
-  longint unsigned   start;
-  bit                found;
-  corner_read_t      refetch;
-  int unsigned       expected[EVT_TYPES];
-  tb_record_t        records[$];
-  int unsigned       lost;
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  int unsigned                  set;
+  logic            [ADDR_W-1:0] line;
+  logic            [ADDR_W-1:0] target;
+  logic            [ADDR_W-1:0] filler;
+  int unsigned                  first_wait;
+  int unsigned                  second_fetch;
+  int                           way;
+  longint unsigned              flip_cycle;
+  longint unsigned              start;
+  bit                           found;
+  corner_read_t                 refetch;
+  int unsigned                  expected     [EVT_TYPES];
+  tb_record_t                   records      [        $];
+  int unsigned                  lost;
 
   pair   = rng.below(NUM_PAIRS);
   set    = rng.range(0, 100);
@@ -56,9 +56,11 @@ task automatic test_corner_refetch_bad_again();
   while (!found && cycle < start + 5000) begin
     @(negedge clk);
     foreach (corner_reads[i]) begin
-      if (corner_reads[i].pair == pair && corner_reads[i].request >= flip_cycle &&
-          corner_same_line(corner_reads[i].addr, line)) begin
-        refetch = corner_reads[i];
+      corner_read_t read;
+      read = corner_reads[i];
+      if (read.pair != pair || read.request < flip_cycle) continue;
+      if (corner_same_line(read.addr, line)) begin
+        refetch = read;
         found   = 1'b1;
       end
     end
@@ -68,28 +70,29 @@ task automatic test_corner_refetch_bad_again();
     return;
   end
   if (refetch.cls != RD_CLASS_REFETCH) fail($sformatf("refetch has class %s", refetch.cls.name()));
-  if (core_retired[pair][ROLE_MAIN] >= second_fetch) fail("second fetch of the word came too early");
+  if (core_retired[pair][ROLE_MAIN] >= second_fetch) fail("word fetched again before the flip");
   @(negedge clk);
   if (corner_way_of(pair, line) != way) begin
-    fail($sformatf("line refetched into way %0d, expected way %0d", corner_way_of(pair, line), way));
+    fail($sformatf("line refetched into another way than %0d", way));
   end
   corner_flip_word(pair, way, target, rng.below(ECC_CODE_W));
-  $display("%0t pair %0d: word %h corrupted again %0d cycles after its refetch", $time, pair, target,
-           cycle - refetch.last);
+  $display("%0t pair %0d: word %h corrupted again %0d cycles after its refetch", $time, pair,
+           target, cycle - refetch.last);
 
   wait_programs();
 
   // Two data errors, two refetches, two tokens
   if (corner_count_reads(pair, line, flip_cycle, cycle) != 2) begin
-    fail($sformatf("line read %0d times after the first corruption, expected two refetches",
-                   corner_count_reads(pair, line, flip_cycle, cycle)));
+    fail("line not read exactly twice after the first corruption");
   end
   pop_records(pair, records, lost);
   if (records.size() != 2 || lost != 0) begin
     fail($sformatf("pair %0d: %0d records and %0d lost, expected two", pair, records.size(), lost));
   end else begin
-    corner_check_record(pair, records[0], EVT_DATA_SINGLE, -1, way, set, target, "first corruption");
-    corner_check_record(pair, records[1], EVT_DATA_SINGLE, -1, way, set, target, "second corruption");
+    corner_check_record(pair, records[0], EVT_DATA_SINGLE, -1, way, set, target,
+                        "first corruption");
+    corner_check_record(pair, records[1], EVT_DATA_SINGLE, -1, way, set, target,
+                        "second corruption");
   end
   expected = '{default: 0};
   expected[EVT_DATA_SINGLE] = 2;

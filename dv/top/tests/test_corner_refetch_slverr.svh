@@ -3,21 +3,21 @@
 // ============================================================================
 
 task automatic test_corner_refetch_slverr();
-  mln_tb_program      program_h;
-  int unsigned        pair;
-  int unsigned        set;
-  logic [ADDR_W-1:0]  line;
-  logic [ADDR_W-1:0]  target;
-  logic [ADDR_W-1:0]  filler;
-  int unsigned        wait_index;
-  int                 way;
-  longint unsigned    flip_cycle;
-  longint unsigned    start;
-  mln_tb_error_rule_t rule;
-  int unsigned        expected[EVT_TYPES];
-  int unsigned        errors;
-  tb_record_t         records[$];
-  int unsigned        lost;
+  mln_tb_program                   program_h;
+  int unsigned                     pair;
+  int unsigned                     set;
+  logic               [ADDR_W-1:0] line;
+  logic               [ADDR_W-1:0] target;
+  logic               [ADDR_W-1:0] filler;
+  int unsigned                     wait_index;
+  int                              way;
+  longint unsigned                 flip_cycle;
+  longint unsigned                 start;
+  mln_tb_error_rule_t              rule;
+  int unsigned                     expected   [EVT_TYPES];
+  int unsigned                     errors;
+  tb_record_t                      records    [        $];
+  int unsigned                     lost;
 
   pair   = rng.below(NUM_PAIRS);
   set    = rng.range(0, 100);
@@ -84,7 +84,7 @@ task automatic test_corner_refetch_slverr();
   end
   expected = '{default: 0};
   expected[EVT_DATA_SINGLE] = 1;
-  expected[EVT_FILL_ERROR]  = 1;
+  expected[EVT_FILL_ERROR] = 1;
   corner_expect_counters(pair, expected);
   corner_expect_bucket(pair, CORNER_FULL_BUCKET - 2, "after a failed error refetch");
 
@@ -94,7 +94,8 @@ task automatic test_corner_refetch_slverr();
   corner_expect_bucket(pair, CORNER_FULL_BUCKET, "after the pair reset");
   corner_expect_counters(pair, expected);
   wait_programs();
-  if (pair_ref[pair].releases != 2) fail($sformatf("pair released %0d times", pair_ref[pair].releases));
+  if (pair_ref[pair].releases != 2)
+    fail($sformatf("pair released %0d times", pair_ref[pair].releases));
   corner_expect_counters(pair, expected);
   corner_check_others(pair, 1'b1);
 endtask

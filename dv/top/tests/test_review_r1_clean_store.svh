@@ -3,24 +3,26 @@
 // ============================================================================
 
 task automatic test_review_r1_clean_store();
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  logic [ADDR_W-1:0] code;
-  logic [ADDR_W-1:0] victim_store;
-  int unsigned       fault_index;
-  longint unsigned   rerun;
-  int unsigned       run_traces;
-  bit                store_taken;
-  tb_record_t        records[$];
-  int unsigned       lost;
-  int unsigned       expected[EVT_TYPES];
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  logic            [ADDR_W-1:0] code;
+  logic            [ADDR_W-1:0] victim_store;
+  int unsigned                  fault_index;
+  longint unsigned              rerun;
+  int unsigned                  run_traces;
+  int unsigned                  first_writes;
+  int unsigned                  rerun_writes;
+  bit                           store_taken;
+  tb_record_t                   records      [        $];
+  int unsigned                  lost;
+  int unsigned                  expected     [EVT_TYPES];
 
   pair         = rng.below(NUM_PAIRS);
   code         = corner_line(2, rng.range(0, 120));
   victim_store = CORNER_DATA_BASE + 40'h1000 + ADDR_W'(8 * rng.below(64));
 
   // Register write I, then store J in the next record
-  program_h = corner_program("r1_clean_store");
+  program_h    = corner_program("r1_clean_store");
   corner_words(program_h, code, 0, 8);
   corner_words(program_h, code, 0, 6);
   fault_index = program_h.size();
@@ -47,19 +49,15 @@ task automatic test_review_r1_clean_store();
   // after I was committed
   store_taken = 1'b0;
   for (int i = 0; i < corner_data_log[pair].size(); i++) begin
-    if (corner_data_log[pair][i].cycle < rerun && corner_data_log[pair][i].addr == victim_store) begin
-      store_taken = 1'b1;
-    end
+    corner_access_t access;
+    access = corner_data_log[pair][i];
+    if (access.cycle < rerun && access.addr == victim_store) store_taken = 1'b1;
   end
-  if (!store_taken) fail("the store after the mismatching record was never accepted in the first run");
-  if (corner_count_writes(pair, 0, rerun) != 0) begin
-    fail($sformatf("%0d stores written in the first run, expected none",
-                   corner_count_writes(pair, 0, rerun)));
-  end
-  if (corner_count_writes(pair, rerun, cycle) != 1) begin
-    fail($sformatf("%0d stores written in the rerun, expected one",
-                   corner_count_writes(pair, rerun, cycle)));
-  end
+  if (!store_taken) fail("store after the mismatching record not accepted in the first run");
+  first_writes = corner_count_writes(pair, 0, rerun);
+  rerun_writes = corner_count_writes(pair, rerun, cycle);
+  if (first_writes != 0) fail($sformatf("%0d stores written in the first run", first_writes));
+  if (rerun_writes != 1) fail($sformatf("%0d stores written in the rerun", rerun_writes));
   run_traces = corner_runs[pair][1].traces - corner_runs[pair][0].traces;
   if (run_traces != fault_index) begin
     fail($sformatf("first run committed %0d records, expected %0d", run_traces, fault_index));

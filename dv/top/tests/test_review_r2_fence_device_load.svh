@@ -3,22 +3,26 @@
 // ============================================================================
 
 task automatic test_review_r2_fence_device_load();
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  logic [ADDR_W-1:0] code;
-  logic [ADDR_W-1:0] store_addr;
-  logic [ADDR_W-1:0] load_addr;
-  longint unsigned   load_cycle;
-  longint unsigned   fault_cycle;
-  longint unsigned   start;
-  longint unsigned   rerun;
-  bit                found;
-  mln_pair_state_e   state;
-  bit                demoted;
-  int unsigned       tokens;
-  tb_record_t        records[$];
-  int unsigned       lost;
-  int unsigned       expected[EVT_TYPES];
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  logic            [ADDR_W-1:0] code;
+  logic            [ADDR_W-1:0] store_addr;
+  logic            [ADDR_W-1:0] load_addr;
+  longint unsigned              load_cycle;
+  longint unsigned              fault_cycle;
+  longint unsigned              start;
+  longint unsigned              rerun;
+  int unsigned                  fenced_reads;
+  int unsigned                  rerun_reads;
+  int unsigned                  fenced_writes;
+  int unsigned                  rerun_writes;
+  bit                           found;
+  mln_pair_state_e              state;
+  bit                           demoted;
+  int unsigned                  tokens;
+  tb_record_t                   records       [        $];
+  int unsigned                  lost;
+  int unsigned                  expected      [EVT_TYPES];
 
   pair       = rng.below(NUM_PAIRS);
   code       = corner_line(0, rng.range(0, 40));
@@ -27,7 +31,7 @@ task automatic test_review_r2_fence_device_load();
 
   // Store S, device load D, then code spread over cold lines so that the
   // main core keeps fetching while D waits
-  program_h = corner_program("r2_device_load");
+  program_h  = corner_program("r2_device_load");
   corner_words(program_h, code, 0, 8);
   corner_store(program_h, code + 64, store_addr, corner_hash(64'(store_addr)));
   corner_device_load(program_h, code + 72, load_addr, corner_hash(64'(load_addr)));
@@ -87,7 +91,8 @@ task automatic test_review_r2_fence_device_load();
   // The drain waits for the store only
   wait_cycles(100);
   corner_status(pair, state, demoted, tokens);
-  if (state != PAIR_DRAIN) fail($sformatf("state %s while the store waits for its response", state.name()));
+  if (state != PAIR_DRAIN)
+    fail($sformatf("state %s while the store waits for its response", state.name()));
   l2_b_gap_pct    = 0;
   l2_read_latency = 20;
   corner_wait_run(pair, 2000);
@@ -95,16 +100,15 @@ task automatic test_review_r2_fence_device_load();
   wait_programs();
 
   // Device reads: none in the fenced run, one in the rerun
-  rerun = corner_runs[pair][1].released;
-  if (corner_count_reads(pair, '0, 0, rerun, 1'b1) != 0) begin
-    fail($sformatf("%0d device reads in the fenced run", corner_count_reads(pair, '0, 0, rerun, 1'b1)));
-  end
-  if (corner_count_reads(pair, '0, rerun, cycle, 1'b1) != 1) begin
-    fail($sformatf("%0d device reads in the rerun", corner_count_reads(pair, '0, rerun, cycle, 1'b1)));
-  end
-  if (corner_count_writes(pair, 0, rerun) != 1 || corner_count_writes(pair, rerun, cycle) != 1) begin
-    fail("the store was not written exactly once per run");
-  end
+  rerun        = corner_runs[pair][1].released;
+  fenced_reads = corner_count_reads(pair, '0, 0, rerun, 1'b1);
+  rerun_reads  = corner_count_reads(pair, '0, rerun, cycle, 1'b1);
+  $display("pair %0d: %0d device reads in the fenced run, %0d in the rerun", pair, fenced_reads,
+           rerun_reads);
+  if (fenced_reads != 0 || rerun_reads != 1) fail("device load not read once, in the rerun only");
+  fenced_writes = corner_count_writes(pair, 0, rerun);
+  rerun_writes  = corner_count_writes(pair, rerun, cycle);
+  if (fenced_writes != 1 || rerun_writes != 1) fail("store not written exactly once per run");
 
   pop_records(pair, records, lost);
   if (records.size() != 1 || lost != 0) begin

@@ -7,17 +7,19 @@
 // carries its address, no token is taken and the pair keeps running. After
 // a pair reset the rerun issues the load again as a new load.
 task automatic test_review_r3_device_load_slverr();
-  mln_tb_program      program_h;
-  int unsigned        pair;
-  logic [ADDR_W-1:0]  code;
-  logic [ADDR_W-1:0]  load_addr;
-  int unsigned        load_index;
-  longint unsigned    start;
-  longint unsigned    rerun;
-  mln_tb_error_rule_t rule;
-  tb_record_t         records[$];
-  int unsigned        lost;
-  int unsigned        expected[EVT_TYPES];
+  mln_tb_program                   program_h;
+  int unsigned                     pair;
+  logic               [ADDR_W-1:0] code;
+  logic               [ADDR_W-1:0] load_addr;
+  int unsigned                     load_index;
+  longint unsigned                 start;
+  longint unsigned                 rerun;
+  int unsigned                     first_reads;
+  int unsigned                     rerun_reads;
+  mln_tb_error_rule_t              rule;
+  tb_record_t                      records     [        $];
+  int unsigned                     lost;
+  int unsigned                     expected    [EVT_TYPES];
 
   pair      = rng.below(NUM_PAIRS);
   code      = corner_line(1, rng.range(0, 120));
@@ -32,13 +34,13 @@ task automatic test_review_r3_device_load_slverr();
   randomize_traffic();
   corner_background(pair, program_h, 1'b1);
   load_error_ok[pair] = 1'b1;
-  rule.id        = {PAIR_W'(pair), 2'(RD_KIND_DEV)};
-  rule.id_mask   = 4'b1111;
-  rule.addr      = load_addr;
-  rule.addr_mask = '1;
-  rule.beat      = 0;
-  rule.resp      = AXI_RESP_SLVERR;
-  rule.count     = 1;
+  rule.id             = {PAIR_W'(pair), 2'(RD_KIND_DEV)};
+  rule.id_mask        = 4'b1111;
+  rule.addr           = load_addr;
+  rule.addr_mask      = '1;
+  rule.beat           = 0;
+  rule.resp           = AXI_RESP_SLVERR;
+  rule.count          = 1;
   l2_read_errors.push_back(rule);
   corner_start();
 
@@ -51,12 +53,10 @@ task automatic test_review_r3_device_load_slverr();
   end
   if (corner_load_rsp[pair][0].error !== 1'b1) fail("device load answered without the error flag");
   wait_cycles(200);
-  if (corner_count_reads(pair, '0, 0, cycle, 1'b1) != 1) begin
-    fail($sformatf("%0d device reads for one load", corner_count_reads(pair, '0, 0, cycle, 1'b1)));
-  end
+  first_reads = corner_count_reads(pair, '0, 0, cycle, 1'b1);
+  if (first_reads != 1) fail($sformatf("%0d device reads for one load", first_reads));
   if (corner_trace_count[pair] != load_index) begin
-    fail($sformatf("%0d records committed, expected the %0d before the load", corner_trace_count[pair],
-                   load_index));
+    fail($sformatf("%0d records committed, expected %0d", corner_trace_count[pair], load_index));
   end
 
   // Event with the load address, no token, no fence
@@ -75,10 +75,9 @@ task automatic test_review_r3_device_load_slverr();
   corner_pair_reset(pair);
   corner_wait_run(pair);
   wait_programs();
-  rerun = corner_runs[pair][1].released;
-  if (corner_count_reads(pair, '0, rerun, cycle, 1'b1) != 1) begin
-    fail($sformatf("%0d device reads in the rerun", corner_count_reads(pair, '0, rerun, cycle, 1'b1)));
-  end
+  rerun       = corner_runs[pair][1].released;
+  rerun_reads = corner_count_reads(pair, '0, rerun, cycle, 1'b1);
+  if (rerun_reads != 1) fail($sformatf("%0d device reads in the rerun", rerun_reads));
   if (corner_load_rsp[pair].size() != 2 || corner_load_rsp[pair][1].error !== 1'b0) begin
     fail("rerun load not answered once without error");
   end

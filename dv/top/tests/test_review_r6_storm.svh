@@ -1,5 +1,5 @@
 // ============================================================================
-// test_review_r6_storm.svh : all eight fill slots at once in the pair 0 storm
+// test_review_r6_storm.svh : eight fill slots at once in the storm
 // ============================================================================
 
 // The four pairs leave the block reset together, so every pair misses at
@@ -7,9 +7,10 @@
 // fails, and pair 0 is reset by software whenever an overdraw fences it.
 task automatic test_review_r6_storm();
   localparam int unsigned WINDOW = 6000;
-  int unsigned     retired[NUM_PAIRS];
+  int unsigned     retired      [NUM_PAIRS];
   longint unsigned start;
   longint unsigned demoted;
+  longint unsigned cold_start;
   int unsigned     restarts;
   int unsigned     pair0_reads;
   int unsigned     pair0_failed;
@@ -23,15 +24,16 @@ task automatic test_review_r6_storm();
     $display("r6 storm: pair %0d first fill requests at +%0d and +%0d", p,
              corner_first_rise[p][0] - start, corner_first_rise[p][1] - start);
   end
-  $display("r6 storm: eight fill slots within three cycles %0d times, first at +%0d", corner_eight_windows,
-           corner_eight_first - start);
+  $display("r6 storm: eight fill slots within three cycles %0d times, first at +%0d",
+           corner_eight_windows, corner_eight_first - start);
   if (corner_eight_windows == 0) fail("the eight fill slots never requested within three cycles");
 
   // Every victim fill, before and after pair 0's first error response
   demoted = corner_first_error[0];
   $display("r6 storm: first error response of pair 0 at +%0d", demoted - start);
-  if (!corner_report_fills("r6 storm before pair 0 fails", start - PAIR_RESET_CYCLES, demoted)) begin
-    fail($sformatf("a victim fill of the cold start took more than %0d cycles", CORNER_VICTIM_FILL));
+  cold_start = start - PAIR_RESET_CYCLES;
+  if (!corner_report_fills("r6 storm before pair 0 fails", cold_start, demoted)) begin
+    fail($sformatf("a victim fill of the cold start took over %0d cycles", CORNER_VICTIM_FILL));
   end
   if (!corner_report_fills("r6 storm after pair 0 fails", demoted, start + WINDOW)) begin
     fail($sformatf("a victim fill took more than %0d cycles", CORNER_VICTIM_FILL));
@@ -47,7 +49,7 @@ task automatic test_review_r6_storm();
   end
   read_counter(0, EVT_FILL_ERROR, fill_errors);
   read_counter(0, EVT_TOKEN_FENCE, fences);
-  $display("r6 storm: pair 0 %0d reads, %0d failed, %0d fill error events, %0d fences, %0d restarts",
+  $display("r6 storm: pair 0 %0d reads, %0d failed, %0d fill errors, %0d fences, %0d restarts",
            pair0_reads, pair0_failed, fill_errors, fences, restarts);
   if (pair0_reads == 0 || pair0_failed != pair0_reads) fail("pair 0 read without an error");
   if (fences == 0 || fences != restarts && fences != restarts + 1) begin

@@ -16,12 +16,15 @@ function automatic mln_tb_program corner_edge_program(string name, logic [ADDR_W
 endfunction
 
 // Runs one edge program on the pair and checks its reads, fetch error and event
-task automatic corner_device_edge(int unsigned pair, logic [ADDR_W-1:0] normal, logic [ADDR_W-1:0] region,
-                                  inout int unsigned device_fetches);
+task automatic corner_device_edge(int unsigned pair, logic [ADDR_W-1:0] normal,
+                                  logic [ADDR_W-1:0] region, inout int unsigned device_fetches);
   longint unsigned start;
   longint unsigned release_cycle;
   int unsigned     errors;
-  tb_record_t      records[$];
+  int unsigned     normal_reads;
+  int unsigned     next_reads;
+  int unsigned     last_reads;
+  tb_record_t      records       [$];
   int unsigned     lost;
 
   // Stopped by the fetch error in the region
@@ -43,17 +46,13 @@ task automatic corner_device_edge(int unsigned pair, logic [ADDR_W-1:0] normal, 
       fail($sformatf("read of %h inside the device region", read.addr));
     end
   end
-  $display("pair %0d: reads of %h %0d, of the next line %0d, of the last line %h %0d", pair, normal,
-           corner_count_reads(pair, normal, release_cycle, cycle),
-           corner_count_reads(pair, normal + CORNER_LINE_BYTES, release_cycle, cycle),
-           region - CORNER_LINE_BYTES,
-           corner_count_reads(pair, region - CORNER_LINE_BYTES, release_cycle, cycle));
-  if (corner_count_reads(pair, normal + CORNER_LINE_BYTES, release_cycle, cycle) != 1) begin
-    fail("no prefetch of the line after the normal line");
-  end
-  if (corner_count_reads(pair, region - CORNER_LINE_BYTES, release_cycle, cycle) != 1) begin
-    fail("last line below the region not read exactly once");
-  end
+  normal_reads = corner_count_reads(pair, normal, release_cycle, cycle);
+  next_reads   = corner_count_reads(pair, normal + CORNER_LINE_BYTES, release_cycle, cycle);
+  last_reads   = corner_count_reads(pair, region - CORNER_LINE_BYTES, release_cycle, cycle);
+  $display("pair %0d: reads of %h %0d, of the next line %0d, of the last line below %h %0d", pair,
+           normal, normal_reads, next_reads, region, last_reads);
+  if (next_reads != 1) fail("no prefetch of the line after the normal line");
+  if (last_reads != 1) fail("last line below the region not read exactly once");
 
   // Each fetch into the region answered with the error flag and one event
   errors = 0;
@@ -67,14 +66,19 @@ task automatic corner_device_edge(int unsigned pair, logic [ADDR_W-1:0] normal, 
     end
     if (fetch.error !== 1'b1) continue;
     if (errors < records.size()) begin
-      corner_check_record(pair, records[errors], EVT_DEVICE_FETCH, 0, 0, set_of(fetch.addr), fetch.addr,
-                          "device fetch");
+      corner_check_record(pair, records[errors], EVT_DEVICE_FETCH, 0, 0, set_of(fetch.addr),
+                          fetch.addr, "device fetch");
     end
     errors++;
   end
   if (errors == 0 || records.size() != errors || lost != 0) begin
-    fail($sformatf("pair %0d: %0d records and %0d lost for %0d fetches into the region", pair,
-                   records.size(), lost, errors));
+    fail($sformatf(
+         "pair %0d: %0d records and %0d lost for %0d fetches into the region",
+         pair,
+         records.size(),
+         lost,
+         errors
+         ));
   end
   device_fetches += errors;
   corner_expect_bucket(pair, CORNER_FULL_BUCKET, "after a device fetch");
@@ -83,12 +87,12 @@ endtask
 task automatic test_review_s2_device_prefetch();
   localparam logic [ADDR_W-1:0] MOVED_BASE = 40'h00_9200_0000;
   localparam logic [ADDR_W-1:0] MOVED_MASK = 40'hFF_FF00_0000;
-  int unsigned       pair;
-  mln_tb_program     reset_edge;
-  mln_tb_program     moved_edge;
-  logic [ADDR_W-1:0] normal;
-  int unsigned       device_fetches;
-  int unsigned       expected[EVT_TYPES];
+  int unsigned                pair;
+  mln_tb_program              reset_edge;
+  mln_tb_program              moved_edge;
+  logic          [ADDR_W-1:0] normal;
+  int unsigned                device_fetches;
+  int unsigned                expected       [EVT_TYPES];
 
   pair       = rng.below(NUM_PAIRS);
   normal     = DEVICE_BASE_RESET - 40'h1000;

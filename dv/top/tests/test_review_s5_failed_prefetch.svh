@@ -18,14 +18,15 @@ task automatic test_review_s5_failed_prefetch();
   mln_pair_state_e    state;
   bit                 demoted;
   int unsigned        tokens;
-  tb_record_t         records[$];
+  tb_record_t         records     [        $];
   int unsigned        lost;
-  int unsigned        expected[EVT_TYPES];
+  int unsigned        expected    [EVT_TYPES];
 
   pair = rng.below(NUM_PAIRS);
 
   program_h = corner_program("sparse_lines");
-  for (int unsigned i = 0; i < LINES; i++) corner_loop(program_h, SPARSE_BASE + ADDR_W'(128 * i), 4);
+  for (int unsigned i = 0; i < LINES; i++)
+    corner_loop(program_h, SPARSE_BASE + ADDR_W'(128 * i), 4);
 
   randomize_traffic();
   corner_background(pair, program_h, 1'b1);
@@ -54,8 +55,13 @@ task automatic test_review_s5_failed_prefetch();
       corner_status(pair, state, demoted, tokens);
       polls++;
       if (state != PAIR_RUN || demoted || tokens != CORNER_FULL_BUCKET) begin
-        fail($sformatf("pair %0d in %s, demoted %b with %0d tokens after failed prefetches", pair,
-                       state.name(), demoted, tokens));
+        fail($sformatf(
+             "pair %0d in %s, demoted %b with %0d tokens after failed prefetches",
+             pair,
+             state.name(),
+             demoted,
+             tokens
+             ));
       end
       wait_cycles(rng.range(10, 40));
     end
@@ -71,11 +77,12 @@ task automatic test_review_s5_failed_prefetch();
     if (read.pair != pair || !read.addr[6]) continue;
     holes_read++;
     if (!read.error) fail($sformatf("read of %h not failed", read.addr));
-    if (read.cls != RD_CLASS_PREFETCH) fail($sformatf("read of %h has class %s", read.addr, read.cls.name()));
+    if (read.cls != RD_CLASS_PREFETCH)
+      fail($sformatf("read of %h has class %s", read.addr, read.cls.name()));
   end
   read_counter(pair, EVT_FILL_ERROR, fill_errors);
-  $display("pair %0d: %0d failed prefetches, %0d fill error events, %0d status polls", pair, holes_read,
-           fill_errors, polls);
+  $display("pair %0d: %0d failed prefetches, %0d fill error events, %0d status polls", pair,
+           holes_read, fill_errors, polls);
   if (holes_read <= CORNER_FULL_BUCKET) fail($sformatf("only %0d prefetches failed", holes_read));
   expected = '{default: 0};
   expected[EVT_FILL_ERROR] = holes_read;
@@ -83,14 +90,21 @@ task automatic test_review_s5_failed_prefetch();
 
   pop_records(pair, records, lost);
   if (records.size() != RECORD_DEPTH || records.size() + lost != holes_read) begin
-    fail($sformatf("pair %0d: %0d records and %0d lost for %0d failures", pair, records.size(), lost,
-                   holes_read));
+    fail($sformatf(
+         "pair %0d: %0d records and %0d lost for %0d failures",
+         pair,
+         records.size(),
+         lost,
+         holes_read
+         ));
   end
   foreach (records[i]) begin
-    corner_check_record(pair, records[i], EVT_FILL_ERROR, 0, records[i].way, set_of(records[i].addr),
-                        records[i].addr, "failed prefetch");
-    if (!records[i].addr[6] || records[i].addr[5:0] != '0) begin
-      fail($sformatf("fill error record at %h, not a missing line", records[i].addr));
+    tb_record_t record;
+    record = records[i];
+    corner_check_record(pair, record, EVT_FILL_ERROR, 0, record.way, set_of(record.addr),
+                        record.addr, "failed prefetch");
+    if (!record.addr[6] || record.addr[5:0] != '0) begin
+      fail($sformatf("fill error record at %h, not a missing line", record.addr));
     end
   end
   corner_expect_bucket(pair, CORNER_FULL_BUCKET, "after the failed prefetches");

@@ -4,17 +4,17 @@
 
 task automatic test_review_s6_tag_parity_token();
   localparam int unsigned FLIPS = 3;
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  logic [ADDR_W-1:0] lines[FLIPS];
-  int                ways[FLIPS];
-  logic [ADDR_W-1:0] filler;
-  int unsigned       wait_index;
-  longint unsigned   flip_cycle;
-  int unsigned       refetches;
-  tb_record_t        records[$];
-  int unsigned       lost;
-  int unsigned       expected[EVT_TYPES];
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  logic            [ADDR_W-1:0] lines      [    FLIPS];
+  int                           ways       [    FLIPS];
+  logic            [ADDR_W-1:0] filler;
+  int unsigned                  wait_index;
+  longint unsigned              flip_cycle;
+  int unsigned                  refetches;
+  tb_record_t                   records    [        $];
+  int unsigned                  lost;
+  int unsigned                  expected   [EVT_TYPES];
 
   pair   = rng.below(NUM_PAIRS);
   filler = corner_line(3, 127);
@@ -57,20 +57,23 @@ task automatic test_review_s6_tag_parity_token();
       if (!corner_same_line(read.addr, lines[k])) continue;
       refetches++;
       if (read.cls != RD_CLASS_REFETCH) begin
-        fail($sformatf("miss after the invalidation of %h has class %s", lines[k], read.cls.name()));
+        fail($sformatf("miss after invalidating %h has class %s", lines[k], read.cls.name()));
       end
     end
   end
-  if (refetches != FLIPS) fail($sformatf("%0d refetches for %0d invalidated sets", refetches, FLIPS));
+  if (refetches != FLIPS)
+    fail($sformatf("%0d refetches for %0d invalidated sets", refetches, FLIPS));
 
   pop_records(pair, records, lost);
   if (records.size() != FLIPS || lost != 0) begin
-    fail($sformatf("pair %0d: %0d records and %0d lost, expected %0d", pair, records.size(), lost, FLIPS));
+    fail($sformatf(
+         "pair %0d: %0d records and %0d lost, expected %0d", pair, records.size(), lost, FLIPS));
   end else begin
     for (int i = 0; i < FLIPS; i++) begin
       corner_check_record(pair, records[i], EVT_TAG_PARITY, 1 << ways[i], 0, set_of(lines[i]),
                           records[i].addr, "tag parity");
-      if (!corner_same_line(records[i].addr, lines[i])) fail("tag parity record for the wrong line");
+      if (!corner_same_line(records[i].addr, lines[i]))
+        fail("tag parity record for the wrong line");
     end
   end
   expected = '{default: 0};

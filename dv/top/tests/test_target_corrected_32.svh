@@ -6,16 +6,16 @@
 // the core loops elsewhere, then the core fetches that word.
 task automatic test_target_corrected_32();
   localparam int unsigned TRIALS = 6;
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  logic [ADDR_W-1:0] lines[TRIALS];
-  logic [ADDR_W-1:0] targets[TRIALS];
-  int unsigned       bits[TRIALS];
-  int unsigned       waits[TRIALS];
-  longint unsigned   flips[TRIALS];
-  logic [ADDR_W-1:0] filler;
-  int unsigned       worst;
-  int unsigned       expected[EVT_TYPES];
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  logic            [ADDR_W-1:0] lines     [   TRIALS];
+  logic            [ADDR_W-1:0] targets   [   TRIALS];
+  int unsigned                  bits      [   TRIALS];
+  int unsigned                  waits     [   TRIALS];
+  longint unsigned              flips     [   TRIALS];
+  logic            [ADDR_W-1:0] filler;
+  int unsigned                  worst;
+  int unsigned                  expected  [EVT_TYPES];
 
   pair   = rng.below(NUM_PAIRS);
   filler = corner_line(3, 127);
@@ -60,8 +60,8 @@ task automatic test_target_corrected_32();
       fetch = corner_fetches[pair][k];
       if (fetch.accept < flips[i] || fetch.addr !== targets[i]) continue;
       found = 1'b1;
-      $display("top_target_corrected_32: trial %0d, bit %0d of the word at %h: corrected word after %0d cycles (target %0d)",
-               i, bits[i], targets[i], fetch.answer - fetch.accept, CORNER_CORRECTED_MAX);
+      $display("top_target_corrected_32: trial %0d, bit %0d at %h: %0d cycles (target %0d)", i,
+               bits[i], targets[i], fetch.answer - fetch.accept, CORNER_CORRECTED_MAX);
       if (fetch.error !== 1'b0) fail("corrected fetch answered with the error flag");
       if (fetch.answer - fetch.accept > worst) worst = fetch.answer - fetch.accept;
     end

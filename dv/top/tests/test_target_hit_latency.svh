@@ -4,21 +4,21 @@
 
 task automatic test_target_hit_latency();
   localparam int unsigned LOOP_PASSES = 64;
-  mln_tb_program     program_h;
-  int unsigned       pair;
-  logic [ADDR_W-1:0] hot;
-  int unsigned       loop_start;
-  int unsigned       loop_end;
-  longint unsigned   from;
-  longint unsigned   to;
-  int unsigned       hits;
-  int unsigned       back_to_back;
-  int unsigned       shortest;
-  int unsigned       longest;
-  longint unsigned   previous;
+  mln_tb_program                program_h;
+  int unsigned                  pair;
+  logic            [ADDR_W-1:0] hot;
+  int unsigned                  loop_start;
+  int unsigned                  loop_end;
+  longint unsigned              from;
+  longint unsigned              to;
+  int unsigned                  hits;
+  int unsigned                  back_to_back;
+  int unsigned                  shortest;
+  int unsigned                  longest;
+  longint unsigned              previous;
 
   pair = rng.below(NUM_PAIRS);
-  hot  = corner_line(0, rng.range(0, 127));
+  hot = corner_line(0, rng.range(0, 127));
 
   program_h = corner_program("hot_loop");
   corner_words(program_h, hot, 0, 8);
@@ -56,11 +56,12 @@ task automatic test_target_hit_latency();
     previous = fetch.accept;
   end
   if (corner_count_reads(pair, hot, from, to) != 0) fail("hot line read inside the window");
-  $display("top_target_hit_latency: %0d hits, latency %0d to %0d cycles (target %0d), %0d accepted in consecutive cycles",
+  $display("top_target_hit_latency: %0d hits, %0d to %0d cycles (target %0d), %0d back to back",
            hits, shortest, longest, CORNER_HIT_LATENCY, back_to_back);
   if (hits < 200) fail($sformatf("only %0d hits measured", hits));
   if (shortest != CORNER_HIT_LATENCY || longest != CORNER_HIT_LATENCY) begin
-    fail($sformatf("hit latency %0d to %0d cycles, expected %0d", shortest, longest, CORNER_HIT_LATENCY));
+    fail($sformatf(
+         "hit latency %0d to %0d cycles, expected %0d", shortest, longest, CORNER_HIT_LATENCY));
   end
   if (back_to_back + 1 != hits) begin
     fail($sformatf("%0d of %0d hits accepted in consecutive cycles", back_to_back + 1, hits));

@@ -6,24 +6,26 @@
 // Addresses and settings
 // ============================================================================
 
-localparam logic [ADDR_W-1:0] CORNER_CODE_BASE   = 40'h00_9000_0000;
-localparam logic [ADDR_W-1:0] CORNER_DATA_BASE   = 40'h00_9800_0000;
-localparam logic [ADDR_W-1:0] CORNER_STORM_BASE  = 40'h00_A000_0000;
-localparam logic [ADDR_W-1:0] CORNER_DEVICE_WORD = 40'h00_4000_0200;
-localparam logic [ADDR_W-1:0] CORNER_LINE_MASK   = 40'hFF_FFFF_FFC0;
-localparam int unsigned       CORNER_SET_SPAN    = 8192;
-localparam int unsigned       CORNER_LINE_BYTES  = 64;
-localparam int unsigned       CORNER_FILL_SLOTS  = 2;
-localparam int unsigned       CORNER_FULL_BUCKET = 8;
+// verilog_format: off
+localparam logic [ADDR_W-1:0] CORNER_CODE_BASE     = 40'h00_9000_0000;
+localparam logic [ADDR_W-1:0] CORNER_DATA_BASE     = 40'h00_9800_0000;
+localparam logic [ADDR_W-1:0] CORNER_STORM_BASE    = 40'h00_A000_0000;
+localparam logic [ADDR_W-1:0] CORNER_DEVICE_WORD   = 40'h00_4000_0200;
+localparam logic [ADDR_W-1:0] CORNER_LINE_MASK     = 40'hFF_FFFF_FFC0;
+localparam int unsigned       CORNER_SET_SPAN      = 8192;
+localparam int unsigned       CORNER_LINE_BYTES    = 64;
+localparam int unsigned       CORNER_FILL_SLOTS    = 2;
+localparam int unsigned       CORNER_FULL_BUCKET   = 8;
 
 // BUCKET with D = 8 and P = 65535, so that no refill lands inside a test
-localparam logic [31:0]       CORNER_SLOW_REFILL = 32'hFFFF_0008;
+localparam logic [31:0]       CORNER_SLOW_REFILL   = 32'hFFFF_0008;
 
-// Storm and target figures
+// Target figures
 localparam int unsigned       CORNER_HIT_LATENCY   = 3;
 localparam int unsigned       CORNER_CORRECTED_MAX = 32;
 localparam int unsigned       CORNER_VICTIM_FILL   = 48;
 localparam int unsigned       CORNER_VICTIM_SHARE  = 90;
+// verilog_format: on
 
 // ============================================================================
 // Monitor records
@@ -63,32 +65,32 @@ typedef struct {
   int unsigned     traces;
 } corner_run_t;
 
-bit              corner_monitor_on;
-corner_read_t    corner_reads        [$];
-corner_read_t    corner_open         [NUM_PAIRS][RD_SRC_N];
-bit              corner_open_valid   [NUM_PAIRS][RD_SRC_N];
-bit              corner_request_prev [NUM_PAIRS][RD_SRC_N];
-longint unsigned corner_request_rise [NUM_PAIRS][RD_SRC_N];
-longint unsigned corner_first_rise   [NUM_PAIRS][RD_SRC_N];
-int unsigned     corner_probe_errors;
-string           corner_probe_notes  [$];
-int unsigned     corner_eight_windows;
-longint unsigned corner_eight_first;
+bit                    corner_monitor_on;
+corner_read_t          corner_reads         [        $];
+corner_read_t          corner_open          [NUM_PAIRS] [RD_SRC_N];
+bit                    corner_open_valid    [NUM_PAIRS] [RD_SRC_N];
+bit                    corner_request_prev  [NUM_PAIRS] [RD_SRC_N];
+longint unsigned       corner_request_rise  [NUM_PAIRS] [RD_SRC_N];
+longint unsigned       corner_first_rise    [NUM_PAIRS] [RD_SRC_N];
+int unsigned           corner_probe_errors;
+string                 corner_probe_notes   [        $];
+int unsigned           corner_eight_windows;
+longint unsigned       corner_eight_first;
 
-corner_fetch_t   corner_fetch_wait   [NUM_PAIRS][$];
-corner_fetch_t   corner_fetches      [NUM_PAIRS][$];
-corner_access_t  corner_data_log     [NUM_PAIRS][$];
-corner_access_t  corner_load_rsp     [NUM_PAIRS][$];
-corner_access_t  corner_writes       [$];
-int unsigned     corner_trace_count  [NUM_PAIRS];
-longint unsigned corner_fence_cycle  [NUM_PAIRS];
-longint unsigned corner_release_cycle[NUM_PAIRS];
-bit              corner_main_run     [NUM_PAIRS];
-corner_run_t     corner_runs         [NUM_PAIRS][$];
-mln_core_out_t   corner_main_history [NUM_PAIRS][2];
-longint unsigned corner_data_diverge [NUM_PAIRS];
-longint unsigned corner_first_error  [NUM_PAIRS];
-logic [1:0]      corner_ready_latch  [NUM_PAIRS];
+corner_fetch_t         corner_fetch_wait    [NUM_PAIRS] [       $];
+corner_fetch_t         corner_fetches       [NUM_PAIRS] [       $];
+corner_access_t        corner_data_log      [NUM_PAIRS] [       $];
+corner_access_t        corner_load_rsp      [NUM_PAIRS] [       $];
+corner_access_t        corner_writes        [        $];
+int unsigned           corner_trace_count   [NUM_PAIRS];
+longint unsigned       corner_fence_cycle   [NUM_PAIRS];
+longint unsigned       corner_release_cycle [NUM_PAIRS];
+bit                    corner_main_run      [NUM_PAIRS];
+corner_run_t           corner_runs          [NUM_PAIRS] [       $];
+mln_core_out_t         corner_main_history  [NUM_PAIRS] [       2];
+longint unsigned       corner_data_diverge  [NUM_PAIRS];
+longint unsigned       corner_first_error   [NUM_PAIRS];
+logic            [1:0] corner_ready_latch   [NUM_PAIRS];
 
 function automatic void corner_clear_logs();
   corner_reads.delete();
@@ -102,7 +104,7 @@ function automatic void corner_clear_logs();
     corner_fetches[p].delete();
     corner_data_log[p].delete();
     corner_load_rsp[p].delete();
-    corner_trace_count[p]   = 0;
+    corner_trace_count[p] = 0;
     corner_runs[p].delete();
     corner_fence_cycle[p]   = 0;
     corner_release_cycle[p] = 0;
@@ -145,7 +147,8 @@ endfunction
 
 function automatic void corner_probe_error(string note);
   corner_probe_errors++;
-  if (corner_probe_notes.size() < 8) corner_probe_notes.push_back($sformatf("cycle %0d: %s", cycle, note));
+  if (corner_probe_notes.size() < 8)
+    corner_probe_notes.push_back($sformatf("cycle %0d: %s", cycle, note));
 endfunction
 
 function automatic corner_read_t corner_new_read(int unsigned pair, int unsigned kind);
@@ -176,8 +179,7 @@ function automatic void corner_sample_reads();
       if (valid && !corner_request_prev[p][k]) begin
         if (corner_open_valid[p][k]) begin
           if (corner_open[p][k].issued) begin
-            corner_probe_error($sformatf("request %0d.%0d for %h while %h is on the bus", p, k,
-                                         requests[p][k].addr, corner_open[p][k].addr));
+            corner_probe_error($sformatf("request %0d.%0d while its read is on", p, k));
           end else begin
             corner_open[p][k].withdrawn = 1'b1;
             corner_reads.push_back(corner_open[p][k]);
@@ -198,7 +200,9 @@ function automatic void corner_sample_reads();
   all_recent = 1'b1;
   for (int p = 0; p < NUM_PAIRS; p++) begin
     for (int k = 0; k < CORNER_FILL_SLOTS; k++) begin
-      if (corner_request_rise[p][k] == 0 || corner_request_rise[p][k] + 3 < cycle) all_recent = 1'b0;
+      if (corner_request_rise[p][k] == 0 || corner_request_rise[p][k] + 3 < cycle) begin
+        all_recent = 1'b0;
+      end
     end
   end
   if (all_recent) begin
@@ -210,11 +214,14 @@ function automatic void corner_sample_reads();
   if (axi_ar.valid === 1'b1 && axi_ar_ready === 1'b1) begin
     int unsigned p;
     int unsigned k;
+    bit          matched;
     p = axi_ar.id[AXI_ID_W-1:AXI_KIND_W];
     k = axi_ar.id[AXI_KIND_W-1:0];
-    if (!corner_open_valid[p][k] || corner_open[p][k].issued ||
-        (k != RD_KIND_DEV && ((corner_open[p][k].addr ^ axi_ar.addr) & CORNER_LINE_MASK) != '0)) begin
-      corner_probe_error($sformatf("AR %h with ID %h and no matching request", axi_ar.addr, axi_ar.id));
+    matched = corner_open_valid[p][k] && !corner_open[p][k].issued;
+    if (matched && k != RD_KIND_DEV)
+      matched = corner_same_line(corner_open[p][k].addr, axi_ar.addr);
+    if (!matched) begin
+      corner_probe_error($sformatf("AR %h with ID %h and no request", axi_ar.addr, axi_ar.id));
       corner_open[p][k]       = corner_new_read(p, k);
       corner_open_valid[p][k] = 1'b1;
     end
@@ -248,10 +255,11 @@ endfunction
 function automatic void corner_sample_pair(int unsigned p);
   mln_core_in_t  main_in;
   mln_core_out_t main_out;
+  bit            differs;
   main_in  = dcls_core[p][ROLE_MAIN];
   main_out = core_dcls[p][ROLE_MAIN];
 
-  // Core reset edges; a reset drops every unanswered fetch
+  // Core reset edges, which drop every unanswered fetch
   if (main_in.rst_n !== 1'b1) begin
     if (corner_main_run[p]) corner_fence_cycle[p] = cycle;
     corner_main_run[p] = 1'b0;
@@ -276,22 +284,22 @@ function automatic void corner_sample_pair(int unsigned p);
   end
   if (main_out.fetch_req.valid === 1'b1 && main_in.fetch_ready === 1'b1) begin
     corner_fetch_wait[p].push_back('{accept: cycle, answer: 0, addr: main_out.fetch_req.addr,
-                                     error: 1'b0});
+                                   error: 1'b0});
   end
 
   // Data port and device load responses
   if (main_out.data_req.valid === 1'b1 && main_in.data_ready === 1'b1) begin
-    corner_data_log[p].push_back('{cycle: cycle, pair: p, load: main_out.data_req.load, error: 1'b0,
-                                   addr: main_out.data_req.addr});
+    corner_data_log[p].push_back('{cycle: cycle, pair: p, load: main_out.data_req.load,
+                                 error: 1'b0, addr: main_out.data_req.addr});
   end
   if (main_in.load_rsp.valid === 1'b1) begin
-    corner_load_rsp[p].push_back('{cycle: cycle, pair: p, load: 1'b1, error: main_in.load_rsp.error,
-                                   addr: '0});
+    corner_load_rsp[p].push_back('{cycle: cycle, pair: p, load: 1'b1,
+                                 error: main_in.load_rsp.error, addr: '0});
   end
 
   // First data-channel difference between the shadow and the main core
-  if (main_in.rst_n === 1'b1 && corner_data_diverge[p] == 0 &&
-      corner_channel_differs(corner_main_history[p][1], core_dcls[p][ROLE_SHADOW])) begin
+  differs = corner_channel_differs(corner_main_history[p][1], core_dcls[p][ROLE_SHADOW]);
+  if (main_in.rst_n === 1'b1 && corner_data_diverge[p] == 0 && differs) begin
     corner_data_diverge[p] = cycle;
   end
   if (corner_data_diverge[p] != 0 && cycle == corner_data_diverge[p] + 1) begin
@@ -319,8 +327,8 @@ always @(posedge clk) begin
       corner_sample_reads();
       for (int p = 0; p < NUM_PAIRS; p++) corner_sample_pair(p);
       if (axi_aw.valid === 1'b1 && axi_aw_ready === 1'b1) begin
-        corner_writes.push_back('{cycle: cycle, pair: axi_aw.id[AXI_ID_W-1:AXI_KIND_W], load: 1'b0,
-                                  error: 1'b0, addr: axi_aw.addr});
+        corner_writes.push_back('{cycle: cycle, pair: axi_aw.id[AXI_ID_W-1:AXI_KIND_W],
+                                load: 1'b0, error: 1'b0, addr: axi_aw.addr});
       end
     end
   end
@@ -372,7 +380,9 @@ function automatic logic [TAG_ENTRY_W-1:0] corner_tag_entry(int pair, int way, i
 `ifdef MLN_TB_NO_BACKDOOR
   return '0;
 `else
-  case ({pair[1:0], way[1:0]})
+  case ({
+    pair[1:0], way[1:0]
+  })
     4'd0:    return u_dut.g_pair[0].u_pair.u_icache.g_way[0].u_tag_ram.backdoor_read(set);
     4'd1:    return u_dut.g_pair[0].u_pair.u_icache.g_way[1].u_tag_ram.backdoor_read(set);
     4'd2:    return u_dut.g_pair[0].u_pair.u_icache.g_way[2].u_tag_ram.backdoor_read(set);
@@ -397,7 +407,9 @@ function automatic logic [ROW_BITS-1:0] corner_data_row(int pair, int way, int r
 `ifdef MLN_TB_NO_BACKDOOR
   return '0;
 `else
-  case ({pair[1:0], way[1:0]})
+  case ({
+    pair[1:0], way[1:0]
+  })
     4'd0:    return u_dut.g_pair[0].u_pair.u_icache.g_way[0].u_data_ram.backdoor_read(row);
     4'd1:    return u_dut.g_pair[0].u_pair.u_icache.g_way[1].u_data_ram.backdoor_read(row);
     4'd2:    return u_dut.g_pair[0].u_pair.u_icache.g_way[2].u_data_ram.backdoor_read(row);
@@ -420,9 +432,9 @@ endfunction
 
 // Ways whose tag entry holds the line with good parity
 function automatic logic [CACHE_WAYS-1:0] corner_ways_holding(int unsigned pair,
-                                                             logic [ADDR_W-1:0] addr);
+                                                              logic [ADDR_W-1:0] addr);
   logic [CACHE_WAYS-1:0] ways;
-  logic [TAG_W-1:0]      tag;
+  logic [     TAG_W-1:0] tag;
   tag  = tag_of(addr);
   ways = '0;
   for (int w = 0; w < CACHE_WAYS; w++) begin
@@ -449,8 +461,8 @@ endtask
 // Synthetic programs
 // ============================================================================
 
-// Hand-made commit logs: the block never decodes an instruction, so a
-// record only needs its PC, its word in the image and its side effects.
+// Hand-made commit logs. The block never decodes an instruction, so a
+// record needs only its PC, its word in the image and its side effects.
 int unsigned corner_record_serial;
 
 function automatic logic [ADDR_W-1:0] corner_line(int unsigned tag_index, int unsigned set);
@@ -475,17 +487,17 @@ endfunction
 
 function automatic mln_tb_program corner_program(string name);
   mln_tb_program program_h;
-  program_h       = new(name);
-  programs[name]  = program_h;
+  program_h      = new(name);
+  programs[name] = program_h;
   return program_h;
 endfunction
 
 function automatic void corner_append(mln_tb_program program_h, mln_tb_commit_t rec);
-  bit [63:0]      word;
-  mln_tb_commit_t previous;
-  word         = corner_code_at(rec.pc[ADDR_W-1:0]);
-  rec.insn     = rec.pc[2] ? word[63:32] : word[31:0];
-  rec.next_pc  = rec.pc + 4;
+  bit             [63:0] word;
+  mln_tb_commit_t        previous;
+  word        = corner_code_at(rec.pc[ADDR_W-1:0]);
+  rec.insn    = rec.pc[2] ? word[63:32] : word[31:0];
+  rec.next_pc = rec.pc + 4;
   if (program_h.records.size() > 0) begin
     previous         = program_h.records.pop_back();
     previous.next_pc = rec.pc;
@@ -591,8 +603,7 @@ task automatic corner_wait_retired(int unsigned pair, int unsigned count,
   while (core_retired[pair][ROLE_MAIN] < count) begin
     @(posedge clk);
     if (cycle - start > limit) begin
-      fail($sformatf("pair %0d: %0d of %0d records retired after %0d cycles", pair,
-                     core_retired[pair][ROLE_MAIN], count, limit));
+      fail($sformatf("pair %0d: record %0d not retired within %0d cycles", pair, count, limit));
       return;
     end
   end
@@ -618,9 +629,15 @@ task automatic corner_expect_bucket(int unsigned pair, int unsigned tokens, stri
   int unsigned     seen;
   corner_status(pair, state, demoted, seen);
   if (state != PAIR_RUN || seen != tokens || demoted != (tokens < CORNER_FULL_BUCKET)) begin
-    fail($sformatf("pair %0d %s: state %s, %0d tokens, demoted %b; expected RUN, %0d tokens, demoted %b",
-                   pair, what, state.name(), seen, demoted, tokens,
-                   tokens < CORNER_FULL_BUCKET));
+    fail($sformatf(
+         "pair %0d %s: %s with %0d tokens, demoted %b, expected RUN with %0d tokens",
+         pair,
+         what,
+         state.name(),
+         seen,
+         demoted,
+         tokens
+         ));
   end
 endtask
 
@@ -632,15 +649,15 @@ task automatic corner_expect_counters(int unsigned pair, int unsigned expected[E
     kind = mln_event_e'(k);
     read_counter(pair, kind, value);
     if (value != expected[k]) begin
-      fail($sformatf("pair %0d: %0d %s events, expected %0d", pair, value, kind.name(), expected[k]));
+      fail($sformatf("pair %0d: %0d %s, expected %0d", pair, value, kind.name(), expected[k]));
     end
   end
 endtask
 
 // Syndrome, way and set are compared where the expected value is not negative
 function automatic void corner_check_record(int unsigned pair, tb_record_t record, mln_event_e kind,
-                                            int syndrome, int way, int set,
-                                            logic [ADDR_W-1:0] addr, string what);
+                                            int syndrome, int way, int set, logic [ADDR_W-1:0] addr,
+                                            string what);
   bit wrong;
   wrong = record.kind != kind || record.pair != pair || record.addr !== addr ||
           (syndrome >= 0 && record.syndrome != 8'(syndrome)) ||
@@ -648,9 +665,27 @@ function automatic void corner_check_record(int unsigned pair, tb_record_t recor
           (way >= 0 && record.way != WAY_W'(way)) ||
           (set >= 0 && record.set != SET_W'(set));
   if (wrong) begin
-    fail($sformatf("pair %0d %s: record %s syndrome %h way %0d set %0d pair %0d address %h; expected %s syndrome %0d way %0d set %0d address %h",
-                   pair, what, record.kind.name(), record.syndrome, record.way, record.set,
-                   record.pair, record.addr, kind.name(), syndrome, way, set, addr));
+    fail($sformatf(
+         "pair %0d %s: record %s syndrome %h way %0d set %0d pair %0d address %h",
+         pair,
+         what,
+         record.kind.name(),
+         record.syndrome,
+         record.way,
+         record.set,
+         record.pair,
+         record.addr
+         ));
+    fail($sformatf(
+         "pair %0d %s: expected %s syndrome %0d way %0d set %0d address %h",
+         pair,
+         what,
+         kind.name(),
+         syndrome,
+         way,
+         set,
+         addr
+         ));
   end
 endfunction
 
@@ -659,7 +694,8 @@ task automatic corner_pair_reset(int unsigned pair);
   reg_write(pair_reg(pair, PAIR_CTRL), CTRL_RESET);
   start = cycle;
   while (dcls_core[pair][ROLE_MAIN].rst_n === 1'b1 && cycle < start + 32) @(posedge clk);
-  if (dcls_core[pair][ROLE_MAIN].rst_n === 1'b1) fail($sformatf("pair %0d: pair reset not taken", pair));
+  if (dcls_core[pair][ROLE_MAIN].rst_n === 1'b1)
+    fail($sformatf("pair %0d: pair reset not taken", pair));
 endtask
 
 task automatic corner_wait_run(int unsigned pair, int unsigned limit = 20_000);
@@ -676,7 +712,7 @@ endtask
 function automatic void corner_background(int unsigned pair, mln_tb_program program_h,
                                           bit others_run);
   if (others_run) assign_all_programs(rng.below(NUM_PROGRAMS));
-  else for (int p = 0; p < NUM_PAIRS; p++) assign_program(p, "");
+  else for (int p = 0; p < NUM_PAIRS; p++) pair_program[p] = null;
   pair_program[pair] = program_h;
 endfunction
 
@@ -701,8 +737,8 @@ bit corner_keep_fetching;
 
 always @(negedge clk) begin
   if (corner_keep_fetching) begin
-    if (g_pair[0].g_role[ROLE_MAIN].u_core.stopped) g_pair[0].g_role[ROLE_MAIN].u_core.stopped = 1'b0;
-    if (g_pair[0].g_role[ROLE_SHADOW].u_core.stopped) g_pair[0].g_role[ROLE_SHADOW].u_core.stopped = 1'b0;
+    g_pair[0].g_role[ROLE_MAIN].u_core.stopped   = 1'b0;
+    g_pair[0].g_role[ROLE_SHADOW].u_core.stopped = 1'b0;
   end
 end
 
@@ -748,7 +784,7 @@ task automatic corner_storm_run(longint unsigned stop_cycle, output int unsigned
   end
 endtask
 
-// Victim fill latency: first request cycle to the cycle after the last beat
+// Fill latency, from the first request cycle to the cycle after the last beat
 function automatic corner_fill_stats_t corner_fill_stats(int unsigned pair, longint unsigned from,
                                                          longint unsigned to, bit show = 1'b1);
   corner_fill_stats_t stats;
@@ -768,9 +804,9 @@ function automatic corner_fill_stats_t corner_fill_stats(int unsigned pair, long
     if (latency > CORNER_VICTIM_FILL) begin
       stats.over++;
       if (show && stats.over <= 4) begin
-        $display("  pair %0d slot %0d %s fill of %h: requested %0d, on AR +%0d, last beat +%0d, %0d cycles",
-                 pair, read.kind, read.cls.name(), read.addr, read.request, read.issue - read.request,
-                 read.last - read.request, latency);
+        $display("  pair %0d slot %0d %s fill of %h: requested %0d, AR +%0d, last beat +%0d", pair,
+                 read.kind, read.cls.name(), read.addr, read.request, read.issue - read.request,
+                 read.last - read.request);
       end
     end
   end
@@ -778,16 +814,18 @@ function automatic corner_fill_stats_t corner_fill_stats(int unsigned pair, long
   return stats;
 endfunction
 
-// One phase of the storm set-up: pair 0 on a stride through new lines,
-// pairs 1 to 3 on the cache-thrashing program, the L2 at its plain latency.
+// One phase of the storm set-up. Pair 0 strides through new lines, pairs 1
+// to 3 run the cache-thrashing program and the L2 keeps its plain latency.
 // Returns the records each pair committed in the window after the release.
 task automatic corner_storm_phase(bit errors, int unsigned window,
                                   output int unsigned retired[NUM_PAIRS],
                                   output longint unsigned start, output int unsigned restarts);
-  int unsigned committed_before[NUM_PAIRS];
+  int unsigned   committed_before[NUM_PAIRS];
+  mln_tb_program thrash;
   quiet_traffic();
+  thrash          = programs["cache_thrash"];
   pair_program[0] = corner_storm_program();
-  for (int p = 1; p < NUM_PAIRS; p++) assign_program(p, "cache_thrash");
+  for (int p = 1; p < NUM_PAIRS; p++) pair_program[p] = thrash;
   l2_read_errors.delete();
   if (errors) corner_storm_errors();
   corner_keep_fetching = errors;
@@ -806,8 +844,9 @@ task automatic corner_storm_phase(bit errors, int unsigned window,
   for (int p = 0; p < NUM_PAIRS; p++) retired[p] = corner_trace_count[p] - committed_before[p];
 endtask
 
-// Fill latency of every victim pair over a window; false when one is over
-function automatic bit corner_report_fills(string label, longint unsigned from, longint unsigned to);
+// Fill latency of every victim pair over a window, false when one is over the target
+function automatic bit corner_report_fills(string label, longint unsigned from,
+                                           longint unsigned to);
   bit ok;
   ok = 1'b1;
   for (int p = 1; p < NUM_PAIRS; p++) begin
@@ -873,6 +912,6 @@ task automatic run_extra_test(input string name, output bit found);
   endcase
   if (found && corner_probe_errors != 0) begin
     foreach (corner_probe_notes[i]) $display("monitor: %s", corner_probe_notes[i]);
-    fail($sformatf("%0d read or fetch events did not match the request probe", corner_probe_errors));
+    fail($sformatf("%0d bus or fetch events did not match the probe", corner_probe_errors));
   end
 endtask
