@@ -23,6 +23,7 @@ module mln_lockstep_cmp
   output logic              cmp_mismatch_o,
   output logic        [2:0] cmp_mask_o,
   output logic              cmp_block_o,
+  output logic              cmp_read_block_o,
   output logic              cmp_fetch_verified_o,
   output logic              cmp_data_verified_o,
   output mln_retire_t       cmp_retire_o
@@ -160,6 +161,26 @@ module mln_lockstep_cmp
   end
 
   assign cmp_block_o = cmp_mismatch_o || latched_q;
+
+  // The read requests take the block from a single flop, so the grant path
+  // starts without the mismatch decode. It leaves out the RUN term, which the
+  // requests have on their own, and otherwise equals the block.
+  logic read_block_q;
+  logic read_block_d;
+
+  assign read_block_d = (!ctrl_cmp_fence_i && !ctrl_cmp_clear_i && result_d.valid
+                         && (result_d.mask != '0))
+      || (!ctrl_cmp_clear_i && (latched_q || cmp_mismatch_o));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_block_q <= 1'b0;
+    end else begin
+      read_block_q <= read_block_d;
+    end
+  end
+
+  assign cmp_read_block_o = read_block_q;
 
   // ==========================================================================
   // Accepted work of a clean cycle

@@ -20,6 +20,7 @@ module mln_lockstep_cmp_checker
   input logic                cmp_mismatch_o,
   input logic          [2:0] cmp_mask_o,
   input logic                cmp_block_o,
+  input logic                cmp_read_block_o,
   input logic                cmp_fetch_verified_o,
   input logic                cmp_data_verified_o,
   input mln_retire_t         cmp_retire_o,
@@ -91,6 +92,10 @@ module mln_lockstep_cmp_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmp_block_o |-> !cmp_retire_o.valid && !cmp_data_verified_o && !cmp_fetch_verified_o)
   else $error("work accepted after a mismatch");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_cmp_run_i |-> cmp_read_block_o == cmp_block_o)
+  else $error("registered read block differs from the block in RUN");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmp_data_verified_o |-> $past(pair_cmp_data_accept_i, 3))

@@ -50,25 +50,30 @@ module mln_pair
   logic             cmp_mismatch;
   logic       [2:0] cmp_mask;
   logic             cmp_block;
+  logic             cmp_read_block;
   logic             icache_ctrl_busy;
   logic             sb_ctrl_busy;
   logic             cq_empty;
+  logic             icache_ctrl_token_take;
+
+  assign icache_ctrl_token_take = pair_arb_token_take_o != '0;
 
   mln_pair_ctrl u_pair_ctrl (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .regs_ctrl_i        (regs_pair_ctrl_i),
-    .ctrl_regs_status_o (pair_regs_status_o),
-    .cmp_ctrl_mismatch_i(cmp_mismatch),
-    .cmp_ctrl_mask_i    (cmp_mask),
-    .arb_ctrl_overdraw_i(arb_pair_overdraw_i),
-    .icache_ctrl_busy_i (icache_ctrl_busy),
-    .sb_ctrl_busy_i     (sb_ctrl_busy),
-    .cq_ctrl_empty_i    (cq_empty),
-    .ctrl_run_o         (ctrl_run),
-    .ctrl_fence_o       (ctrl_fence),
-    .ctrl_clear_o       (ctrl_clear),
-    .ctrl_fcu_event_o   (ctrl_fcu_event)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .regs_ctrl_i             (regs_pair_ctrl_i),
+    .ctrl_regs_status_o      (pair_regs_status_o),
+    .cmp_ctrl_mismatch_i     (cmp_mismatch),
+    .cmp_ctrl_mask_i         (cmp_mask),
+    .arb_ctrl_overdraw_i     (arb_pair_overdraw_i),
+    .icache_ctrl_token_take_i(icache_ctrl_token_take),
+    .icache_ctrl_busy_i      (icache_ctrl_busy),
+    .sb_ctrl_busy_i          (sb_ctrl_busy),
+    .cq_ctrl_empty_i         (cq_empty),
+    .ctrl_run_o              (ctrl_run),
+    .ctrl_fence_o            (ctrl_fence),
+    .ctrl_clear_o            (ctrl_clear),
+    .ctrl_fcu_event_o        (ctrl_fcu_event)
   );
 
   assign pair_arb_run_o   = ctrl_run;
@@ -168,6 +173,7 @@ module mln_pair
     .cmp_mismatch_o         (cmp_mismatch),
     .cmp_mask_o             (cmp_mask),
     .cmp_block_o            (cmp_block),
+    .cmp_read_block_o       (cmp_read_block),
     .cmp_fetch_verified_o   (cmp_fetch_verified),
     .cmp_data_verified_o    (cmp_data_verified),
     .cmp_retire_o           (cmp_retire)
@@ -201,6 +207,7 @@ module mln_pair
     .ctrl_sb_run_i     (ctrl_run),
     .ctrl_sb_fence_i   (ctrl_fence),
     .ctrl_sb_clear_i   (ctrl_clear),
+    .cmp_sb_block_i    (cmp_read_block),
     .sb_ctrl_busy_o    (sb_ctrl_busy),
     .core_sb_req_i     (core_sb_req),
     .sb_core_ready_o   (sb_core_ready),
@@ -259,12 +266,17 @@ module mln_pair
   // Read requests
   // ==========================================================================
 
-  // Fill requests are cut outside RUN here as well, so a fenced pair asks
-  // for nothing whatever state the cache slots are in.
+  // Fill requests are cut here as well, outside RUN and from the cycle a
+  // mismatch latches, so a fenced pair asks for nothing whatever state the
+  // cache slots are in.
+  logic read_open;
+
+  assign read_open = ctrl_run && !cmp_read_block;
+
   always_comb begin
     for (int unsigned slot = 0; slot < FILL_SLOTS; slot++) begin
       pair_arb_rd_req_o[slot]       = icache_arb_rd_req[slot];
-      pair_arb_rd_req_o[slot].valid = icache_arb_rd_req[slot].valid && ctrl_run;
+      pair_arb_rd_req_o[slot].valid = icache_arb_rd_req[slot].valid && read_open;
     end
     pair_arb_rd_req_o[RD_KIND_DEV] = sb_arb_rd_req;
   end

@@ -71,6 +71,10 @@ module mln_pair_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_arb_rd_req_o[source].valid |-> ctrl_run)
     else $error("read request %0d outside RUN", source);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_arb_rd_req_o[source].valid |-> !cmp_block)
+    else $error("read request %0d offered after a mismatch latched", source);
   end
 
   // Ports close in the cycle of the mismatch and stay closed until RUN

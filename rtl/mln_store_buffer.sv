@@ -17,6 +17,7 @@ module mln_store_buffer
   input  logic ctrl_sb_run_i,
   input  logic ctrl_sb_fence_i,
   input  logic ctrl_sb_clear_i,
+  input  logic cmp_sb_block_i,
   output logic sb_ctrl_busy_o,
 
   // Main core data port, valid only in the cycle the request is accepted
@@ -89,39 +90,37 @@ module mln_store_buffer
   // Handshakes of this cycle
   // ==========================================================================
 
-  logic                allocate;
-  logic                verify;
-  logic                has_verified;
-  logic [SB_IDX_W-1:0] youngest_verified_idx;
-  logic                store_valid;
-  logic                store_issue;
-  logic                load_valid;
-  logic                load_issue;
-  logic                store_done;
-  logic                load_done;
-  logic                fence_load_drop;
+  logic allocate;
+  logic verify;
+  logic has_verified;
+  logic store_valid;
+  logic store_issue;
+  logic load_valid;
+  logic load_issue;
+  logic load_drop;
+  logic store_done;
+  logic load_done;
 
   assign allocate = core_sb_req_i.valid;
   assign verify = cmp_sb_verify_i && (verify_q != tail_q);
-
   assign has_verified = issue_q != verify_q;
-  assign youngest_verified_idx = verify_idx - 1'b1;
 
   // Stores wait while a device load is out, so a store that a faulty core
   // presents behind a load can neither pass it nor answer into its entry.
   assign store_valid = has_verified && !issue_entry.load && !load_busy_q;
   assign store_issue = store_valid && axi_sb_wr_ready_i;
 
-  assign load_valid = load_request_q && ctrl_sb_run_i;
+  assign load_valid = load_request_q && ctrl_sb_run_i && !cmp_sb_block_i;
   assign load_issue = load_valid && arb_sb_grant_i;
+
+  // A verified load may only leave in RUN. Outside RUN it is dropped once it
+  // reaches the head, which frees the stores behind it, so a drain never
+  // waits on a load whatever its place in the buffer.
+  assign load_drop = !ctrl_sb_run_i && (issue_q == head_q) && has_verified && issue_entry.load;
 
   assign store_done = axi_sb_wr_rsp_i.valid && (head_q != issue_q) && !head_entry.load;
   assign load_done  = axi_sb_rd_rsp_i.valid && (axi_sb_rd_rsp_i.kind == AXI_KIND_W'(RD_KIND_DEV))
       && load_busy_q;
-
-  // A load is always the youngest entry. One that is verified but has not
-  // left is dropped at the fence, because it may only leave in RUN.
-  assign fence_load_drop = has_verified && entry_q[youngest_verified_idx].load;
 
   // ==========================================================================
   // Entries and pointers
@@ -179,6 +178,13 @@ module mln_store_buffer
         head_q                  <= head_q + 1'b1;
       end
 
+      // Drop a load at the head
+      if (load_drop) begin
+        entry_q[head_idx].state <= SB_FREE;
+        head_q                  <= head_q + 1'b1;
+        issue_q                 <= issue_q + 1'b1;
+      end
+
       // Fence
       if (ctrl_sb_fence_i) begin
         for (int unsigned i = 0; i < SB_DEPTH; i++) begin
@@ -186,13 +192,7 @@ module mln_store_buffer
             entry_q[i].state <= SB_FREE;
           end
         end
-        if (fence_load_drop) begin
-          entry_q[youngest_verified_idx].state <= SB_FREE;
-          verify_q                             <= verify_q - 1'b1;
-          tail_q                               <= verify_q - 1'b1;
-        end else begin
-          tail_q <= verify_q;
-        end
+        tail_q <= verify_q;
       end
     end
   end
@@ -208,7 +208,7 @@ module mln_store_buffer
     sb_axi_wr_req_o = '0;
     sb_axi_wr_req_o.valid = store_valid;
     sb_axi_wr_req_o.device =
-        in_device_region(issue_entry.addr, cfg_i.device_base, cfg_i.device_mask);
+      in_device_region(issue_entry.addr, cfg_i.device_base, cfg_i.device_mask);
     sb_axi_wr_req_o.size = issue_entry.size;
     sb_axi_wr_req_o.addr = issue_entry.addr;
     sb_axi_wr_req_o.data = issue_entry.data;
@@ -232,7 +232,7 @@ module mln_store_buffer
   assign next_has_verified = issue_q != (verify_q + SB_PTR_W'(verify));
   assign next_issue_is_head = issue_q == (head_q + SB_PTR_W'(store_done || load_done));
 
-  assign load_request_d = !ctrl_sb_fence_i && !load_issue && next_has_verified &&
+  assign load_request_d = !ctrl_sb_fence_i && !load_issue && !load_drop && next_has_verified &&
                           next_issue_is_head && issue_entry.load;
 
   // Address and size are taken when the load is verified, off the issue
@@ -271,14 +271,17 @@ module mln_store_buffer
   assign load_lane    = head_entry.addr[3] ? axi_sb_rd_rsp_i.data[AXI_DATA_W-1:XLEN]
                                            : axi_sb_rd_rsp_i.data[XLEN-1:0];
   assign load_shifted = load_lane >> {head_entry.addr[2:0], 3'b000};
-  assign load_error = axi_sb_rd_rsp_i.resp != AXI_RESP_OKAY;
+  assign load_error = axi_sb_rd_rsp_i.resp[1];
 
+  // The default arm is reached only by an unknown size, as before the first
+  // reset edge, and passes the X on to the load data.
   always_comb begin
-    unique case (head_entry.size)
-      SIZE_1: load_data = {56'b0, load_shifted[7:0]};
-      SIZE_2: load_data = {48'b0, load_shifted[15:0]};
-      SIZE_4: load_data = {32'b0, load_shifted[31:0]};
-      SIZE_8: load_data = load_shifted;
+    case (head_entry.size)
+      SIZE_1:  load_data = {56'b0, load_shifted[7:0]};
+      SIZE_2:  load_data = {48'b0, load_shifted[15:0]};
+      SIZE_4:  load_data = {32'b0, load_shifted[31:0]};
+      SIZE_8:  load_data = load_shifted;
+      default: load_data = 'x;
     endcase
   end
 

@@ -14,6 +14,7 @@ module mln_store_buffer_checker
   input logic                         ctrl_sb_run_i,
   input logic                         ctrl_sb_fence_i,
   input logic                         ctrl_sb_clear_i,
+  input logic                         cmp_sb_block_i,
   input mln_data_req_t                core_sb_req_i,
   input logic                         sb_core_ready_o,
   input logic                         cmp_sb_verify_i,
@@ -88,12 +89,11 @@ module mln_store_buffer_checker
               && $stable(entry_q[index].addr) && $stable(entry_q[index].data))
     else $error("entry %0d changed after it was verified", index);
 
-    // A load is the youngest entry and leaves only from the head
+    // A load leaves only from the head
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (entry_q[index].state != SB_FREE) && entry_q[index].load
-          |-> (3'(index - head_q[SB_IDX_W-1:0]) == 3'(count - 1'b1))
-              && ((entry_q[index].state != SB_ISSUED) || ((3'(index) == head_q[SB_IDX_W-1:0]) && load_busy_q)))
-    else $error("device load entry %0d out of place", index);
+      (entry_q[index].state == SB_ISSUED) && entry_q[index].load
+          |-> (3'(index) == head_q[SB_IDX_W-1:0]) && load_busy_q)
+    else $error("device load entry %0d issued away from the head", index);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -117,15 +117,25 @@ module mln_store_buffer_checker
   else $error("store withdrawn or changed before it was accepted");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sb_arb_rd_req_o.valid |-> ctrl_sb_run_i && (issue_q == head_q)
+    sb_arb_rd_req_o.valid |-> ctrl_sb_run_i && !cmp_sb_block_i && (issue_q == head_q)
         && (entry_q[issue_idx].state == SB_VERIFIED) && entry_q[issue_idx].load)
-  else $error("device load requested outside RUN, unverified or ahead of a store");
+  else $error("device load requested outside RUN, after a mismatch, unverified or ahead of a store");
 
   // The request is registered, so check it against the entry in both ways
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctrl_sb_run_i && (issue_q == head_q) && (issue_q != verify_q) && entry_q[issue_idx].load
-        |-> sb_arb_rd_req_o.valid)
+    ctrl_sb_run_i && !cmp_sb_block_i && (issue_q == head_q) && (issue_q != verify_q)
+        && entry_q[issue_idx].load |-> sb_arb_rd_req_o.valid)
   else $error("verified device load at the head not requested");
+
+  // Outside RUN a verified load at the head is dropped at once
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ctrl_sb_run_i && !ctrl_sb_clear_i && (issue_q == head_q) && (issue_q != verify_q)
+        && entry_q[issue_idx].load |=> (head_q == $past(head_q) + 1'b1) && (issue_q == head_q))
+  else $error("verified device load left in the buffer outside RUN");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_done |-> !$isunknown(entry_q[head_q[SB_IDX_W-1:0]].size))
+  else $error("device load answered with an unknown size");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sb_arb_rd_req_o.valid |-> (sb_arb_rd_req_o.addr == entry_q[issue_idx].addr)
@@ -191,21 +201,33 @@ module mln_store_buffer_checker
   else $error("write response and device load beat in one cycle");
 
   // A core presents no data request while its device load is unanswered, so
-  // a load is always the youngest entry.
+  // a load is always the youngest entry. Tests that break this contract on
+  // purpose switch these two rules off by their labels.
   logic load_held;
+  logic load_not_youngest;
 
   always_comb begin
-    load_held = 1'b0;
+    load_held         = 1'b0;
+    load_not_youngest = 1'b0;
     for (int unsigned index = 0; index < SB_DEPTH; index++) begin
       if ((entry_q[index].state != SB_FREE) && entry_q[index].load) begin
         load_held = 1'b1;
+        if (SB_IDX_W'(SB_IDX_W'(index) - head_q[SB_IDX_W-1:0]) != SB_IDX_W'(count - 1'b1)) begin
+          load_not_youngest = 1'b1;
+        end
       end
     end
   end
 
+  a_request_behind_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_sb_req_i.valid |-> !load_held)
   else $error("data request accepted behind a device load");
+
+  a_load_youngest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !load_not_youngest)
+  else $error("device load entry is not the youngest");
 
   // verilog_format: on
 

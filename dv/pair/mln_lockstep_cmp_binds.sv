@@ -16,6 +16,7 @@ module mln_lockstep_cmp_binds;
     .cmp_mismatch_o        (cmp_mismatch_o),
     .cmp_mask_o            (cmp_mask_o),
     .cmp_block_o           (cmp_block_o),
+    .cmp_read_block_o      (cmp_read_block_o),
     .cmp_fetch_verified_o  (cmp_fetch_verified_o),
     .cmp_data_verified_o   (cmp_data_verified_o),
     .cmp_retire_o          (cmp_retire_o),

@@ -41,6 +41,7 @@ module mln_lockstep_cmp_tb;
   logic                mismatch;
   logic          [2:0] mask;
   logic                block;
+  logic                read_block;
   logic                fetch_verified;
   logic                data_verified;
   mln_retire_t         retire;
@@ -60,6 +61,7 @@ module mln_lockstep_cmp_tb;
     .cmp_mismatch_o         (mismatch),
     .cmp_mask_o             (mask),
     .cmp_block_o            (block),
+    .cmp_read_block_o       (read_block),
     .cmp_fetch_verified_o   (fetch_verified),
     .cmp_data_verified_o    (data_verified),
     .cmp_retire_o           (retire)
@@ -289,6 +291,7 @@ module mln_lockstep_cmp_tb;
         check(expected_mask[channel], mask[channel], $sformatf("mask[%0d]", channel));
       end
       check((expected_mask != '0) || latched_model, block, "block");
+      if (run) check((expected_mask != '0) || latched_model, read_block, "read block");
       check(clean && fetch_history[3], fetch_verified, "fetch verified");
       check(clean && data_history[3], data_verified, "data verified");
       check(clean && shadow_history[1].retire.valid, retire.valid, "retire valid");

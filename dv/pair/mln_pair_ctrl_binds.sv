@@ -5,16 +5,20 @@
 module mln_pair_ctrl_binds;
 
   bind mln_pair_ctrl mln_pair_ctrl_checker u_checker (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .regs_ctrl_i       (regs_ctrl_i),
-    .icache_ctrl_busy_i(icache_ctrl_busy_i),
-    .sb_ctrl_busy_i    (sb_ctrl_busy_i),
-    .cq_ctrl_empty_i   (cq_ctrl_empty_i),
-    .state_q           (state_q),
-    .ctrl_fence_o      (ctrl_fence_o),
-    .ctrl_clear_o      (ctrl_clear_o),
-    .ctrl_fcu_event_o  (ctrl_fcu_event_o)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .regs_ctrl_i             (regs_ctrl_i),
+    .cmp_ctrl_mismatch_i     (cmp_ctrl_mismatch_i),
+    .arb_ctrl_overdraw_i     (arb_ctrl_overdraw_i),
+    .icache_ctrl_token_take_i(icache_ctrl_token_take_i),
+    .icache_ctrl_busy_i      (icache_ctrl_busy_i),
+    .sb_ctrl_busy_i          (sb_ctrl_busy_i),
+    .cq_ctrl_empty_i         (cq_ctrl_empty_i),
+    .state_q                 (state_q),
+    .ctrl_run_o              (ctrl_run_o),
+    .ctrl_fence_o            (ctrl_fence_o),
+    .ctrl_clear_o            (ctrl_clear_o),
+    .ctrl_fcu_event_o        (ctrl_fcu_event_o)
   );
 
 endmodule

@@ -258,6 +258,7 @@ module mln_pair_tb;
   longint unsigned               run_start               [MAX_PASSES];
   longint unsigned               shadow_start            [MAX_PASSES];
   longint unsigned               fault_seen_cycle;
+  int unsigned                   fault_pass;
   longint unsigned               mismatch_event_cycle;
   logic             [       7:0] mismatch_event_syndrome;
   int unsigned                   mismatch_events;
@@ -310,7 +311,7 @@ module mln_pair_tb;
             mln_wr_req_t store;
             store.valid = 1'b1;
             store.device =
-                in_device_region(main_out.data_req.addr, cfg.device_base, cfg.device_mask);
+              in_device_region(main_out.data_req.addr, cfg.device_base, cfg.device_mask);
             store.size = main_out.data_req.size;
             store.addr = main_out.data_req.addr;
             store.data = main_out.data_req.wdata;
@@ -329,6 +330,7 @@ module mln_pair_tb;
 
       if (fault_hit && (fault_seen_cycle == NEVER)) begin
         fault_seen_cycle = cycle;
+        fault_pass       = pass;
         cutoff[pass]     = cycle - 64'(SKEW_CYCLES);
       end
 
@@ -350,6 +352,11 @@ module mln_pair_tb;
       for (int unsigned source = 0; source < RD_SRC_N; source++) begin
         if (rd_req[source].valid && grant[source]) begin
           schedule_read(source, rd_req[source]);
+
+          // The shadow output of cycle f is compared and latched in f+1
+          if ((fault_seen_cycle != NEVER) && (pass == fault_pass) && (cycle > fault_seen_cycle)) begin
+            fail($sformatf("read %0d granted after the mismatch latched", source));
+          end
           if (source == RD_KIND_DEV) begin
             device_reads++;
             device_reads_in_pass[pass]++;

@@ -10,6 +10,7 @@ module mln_store_buffer_binds;
     .ctrl_sb_run_i    (ctrl_sb_run_i),
     .ctrl_sb_fence_i  (ctrl_sb_fence_i),
     .ctrl_sb_clear_i  (ctrl_sb_clear_i),
+    .cmp_sb_block_i   (cmp_sb_block_i),
     .core_sb_req_i    (core_sb_req_i),
     .sb_core_ready_o  (sb_core_ready_o),
     .cmp_sb_verify_i  (cmp_sb_verify_i),

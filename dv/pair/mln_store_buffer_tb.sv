@@ -10,7 +10,7 @@ module mln_store_buffer_tb;
   // ==========================================================================
 
   localparam int unsigned CYCLES = 40000;
-  localparam int unsigned WATCHDOG_CYCLES = CYCLES + 2000;
+  localparam int unsigned WATCHDOG_CYCLES = CYCLES + 6000;
   localparam int unsigned COMPARE_DELAY = 3;
 
   // ==========================================================================
@@ -39,6 +39,7 @@ module mln_store_buffer_tb;
   logic          run;
   logic          fence;
   logic          clear;
+  logic          block;
   logic          busy;
   mln_data_req_t request;
   logic          ready;
@@ -62,6 +63,7 @@ module mln_store_buffer_tb;
     .ctrl_sb_run_i     (run),
     .ctrl_sb_fence_i   (fence),
     .ctrl_sb_clear_i   (clear),
+    .cmp_sb_block_i    (block),
     .sb_ctrl_busy_o    (busy),
     .core_sb_req_i     (request),
     .sb_core_ready_o   (ready),
@@ -137,9 +139,11 @@ module mln_store_buffer_tb;
   int unsigned              fences;
   int unsigned              dropped_entries;
   int unsigned              dropped_loads;
+  int unsigned              stores_behind_drops;
+  int unsigned              load_exokay;
 
   function automatic logic [XLEN-1:0] reference_load_data(
-      input logic [AXI_DATA_W-1:0] beat, input logic [ADDR_W-1:0] addr, input mln_size_e size);
+    input logic [AXI_DATA_W-1:0] beat, input logic [ADDR_W-1:0] addr, input mln_size_e size);
     logic        [XLEN-1:0] word;
     int unsigned            bytes;
     logic        [XLEN-1:0] result;
@@ -169,6 +173,20 @@ module mln_store_buffer_tb;
       if (!model[index].verified) return index;
     end
     return 0;
+  endfunction
+
+  // A verified store behind a verified load that has not left
+  function automatic bit store_behind_load();
+    bit load_waiting;
+    load_waiting = 1'b0;
+    foreach (model[index]) begin
+      if (model[index].load && model[index].verified && !model[index].issued) begin
+        load_waiting = 1'b1;
+      end else if (load_waiting && model[index].verified && !model[index].load) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic mln_retire_t final_record();
@@ -232,6 +250,7 @@ module mln_store_buffer_tb;
   ctrl_phase_e phase;
   int unsigned reset_left;
   bit          force_load_behind_store;
+  bit          allow_behind_load;
 
   task automatic step();
     int         front;
@@ -243,6 +262,7 @@ module mln_store_buffer_tb;
     bit         want_new;
     bit         write_fire;
     bit         grant_fire;
+    bit         drop_load;
     bus_reply_t reply;
 
     @(negedge clk);
@@ -287,6 +307,9 @@ module mln_store_buffer_tb;
       end
     end
 
+    // The comparator blocks from the cycle of the mismatch until the clear
+    block  = latched || mismatch_now;
+
     // Final retire records: a store's in its compare cycle, a load's a few
     // cycles after its answer
     retire = '0;
@@ -304,7 +327,8 @@ module mln_store_buffer_tb;
     if (force_load_behind_store && (write_replies.size() != 0) && !load_in_buffer) begin
       want_load = 1'b1;
     end
-    if (run && !latched && !mismatch_now && ready && !load_in_buffer && want_new) begin
+    if (run && !latched && !mismatch_now && ready && (!load_in_buffer || allow_behind_load)
+        && want_new) begin
       request  = random_request(want_load);
       allocate = 1'b1;
     end
@@ -338,9 +362,13 @@ module mln_store_buffer_tb;
     // Expected outputs
     // ------------------------------------------------------------------------
 
-    front     = oldest_unissued();
+    front = oldest_unissued();
     expect_wr = (front >= 0) && model[front].verified && !model[front].load && !load_out;
-    expect_rd = (front == 0) && model[front].verified && model[front].load && run;
+    expect_rd = (front == 0) && model[front].verified && model[front].load && run && !block;
+
+    // Outside RUN a verified load is dropped once it is the oldest entry
+    drop_load = !run && (model.size() != 0) && model[0].load && model[0].verified
+        && !model[0].issued;
 
     if (ready !== (model.size() < SB_DEPTH))
       fail($sformatf("ready %0b with %0d entries", ready, model.size()));
@@ -354,8 +382,8 @@ module mln_store_buffer_tb;
     if (expect_wr && wr_req.valid) begin
       if ((wr_req.addr !== model[front].addr) || (wr_req.data !== model[front].data)
           || (wr_req.size !== model[front].size) || (wr_req.device !== in_device(
-              model[front].addr
-          ))) begin
+          model[front].addr
+        ))) begin
         fail($sformatf("store %0d payload differs", model[front].number));
       end
     end
@@ -397,6 +425,16 @@ module mln_store_buffer_tb;
 
     expected_load_rsp = '0;
     expected_event    = '0;
+
+    if (drop_load) begin
+      void'(model.pop_front());
+      dropped_loads++;
+      stores_behind_drops += model.size();
+      load_in_buffer = 1'b0;
+      for (int index = 0; index < model.size(); index++) begin
+        if (model[index].load) load_in_buffer = 1'b1;
+      end
+    end
 
     if (write_fire && expect_wr) begin
       model[front].issued = 1'b1;
@@ -442,9 +480,10 @@ module mln_store_buffer_tb;
     if (rd_rsp.valid && (rd_rsp.kind == AXI_KIND_W'(RD_KIND_DEV))) begin
       void'(read_replies.pop_front());
       expected_load_rsp.valid = 1'b1;
-      expected_load_rsp.error = rd_rsp.resp != AXI_RESP_OKAY;
+      expected_load_rsp.error = rd_rsp.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
       expected_load_rsp.data  = reference_load_data(rd_rsp.data, model[0].addr, model[0].size);
-      if (rd_rsp.resp != AXI_RESP_OKAY) begin
+      if (rd_rsp.resp == AXI_RESP_EXOKAY) load_exokay++;
+      if (expected_load_rsp.error) begin
         expected_event.valid = 1'b1;
         expected_event.kind  = EVT_LOAD_ERROR;
         expected_event.addr  = model[0].addr;
@@ -483,15 +522,11 @@ module mln_store_buffer_tb;
       if (request.load) load_in_buffer = 1'b1;
     end
 
-    // Fence: drop the uncompared entries and a load that has not left
+    // Fence: drop the uncompared entries
     if (fence) begin
       while ((model.size() != 0) && !model[$].verified) begin
         void'(model.pop_back());
         dropped_entries++;
-      end
-      if ((model.size() != 0) && model[$].load && !model[$].issued) begin
-        void'(model.pop_back());
-        dropped_loads++;
       end
       compare_due.delete();
       load_in_buffer = 1'b0;
@@ -539,6 +574,9 @@ module mln_store_buffer_tb;
     fences                  = 0;
     dropped_entries         = 0;
     dropped_loads           = 0;
+    stores_behind_drops     = 0;
+    load_exokay             = 0;
+    allow_behind_load       = 1'b0;
     next_number             = 0;
     load_out                = 1'b0;
     load_in_buffer          = 1'b0;
@@ -591,6 +629,34 @@ module mln_store_buffer_tb;
     end
     if (dropped_loads < 10) fail($sformatf("only %0d loads dropped behind a store", dropped_loads));
 
+    // Stores behind an unissued device load at the fence. This breaks the
+    // core contract on purpose, so the checker rules that enforce it are off.
+    // The load must be dropped and the stores behind it written.
+    $assertoff(0, u_dut.u_checker.a_request_behind_load);
+    $assertoff(0, u_dut.u_checker.a_load_youngest);
+    stores_behind_drops = 0;
+    for (int unsigned round = 0; round < 20; round++) begin
+      int unsigned count;
+      force_load_behind_store = 1'b1;
+      allow_behind_load       = 1'b1;
+      count                   = 0;
+      while (!store_behind_load() && (count < 200)) begin
+        step();
+        count++;
+        if (phase != CTRL_RUN) break;
+      end
+      force_load_behind_store = 1'b0;
+      allow_behind_load       = 1'b0;
+      alloc_percent           = 0;
+      if (phase == CTRL_RUN) phase = CTRL_FENCE;
+      while (phase != CTRL_RUN) step();
+      alloc_percent = 100;
+    end
+    $asserton(0, u_dut.u_checker.a_request_behind_load);
+    $asserton(0, u_dut.u_checker.a_load_youngest);
+    if (stores_behind_drops < 10)
+      fail($sformatf("only %0d stores written behind dropped loads", stores_behind_drops));
+
     // Random phases
     new_phase();
     for (int unsigned count = 0; count < CYCLES; count++) begin
@@ -605,7 +671,8 @@ module mln_store_buffer_tb;
     repeat (200) step();
     if (model.size() != 0 || busy) fail($sformatf("%0d entries left after the run", model.size()));
 
-    if ((stores_done < 2000) || (store_errors < 50) || (loads_done < 200) || (load_errors < 20)) begin
+    if ((stores_done < 2000) || (store_errors < 50) || (loads_done < 200) || (load_errors < 20)
+        || (load_exokay < 5)) begin
       fail("weak run: too few stores, loads or bus errors");
     end
     if ((full_cycles < 500) || (fences < 20) || (dropped_entries < 20) || (slots_freed < 100)) begin
@@ -615,6 +682,8 @@ module mln_store_buffer_tb;
              store_errors, loads_done, load_errors, full_cycles);
     $display("fences %0d, dropped %0d entries and %0d loads, replay slots freed %0d", fences,
              dropped_entries, dropped_loads, slots_freed);
+    $display("%0d stores written behind dropped loads, %0d EXOKAY load answers",
+             stores_behind_drops, load_exokay);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;

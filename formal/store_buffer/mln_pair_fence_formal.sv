@@ -77,17 +77,21 @@ module mln_pair_fence_formal
   // Properties
   // ==========================================================================
 
-  // Main core inputs of the last two cycles
+  // Main core inputs of the last two cycles, and whether a token take was
+  // in flight in the last cycle of DRAIN
   mln_core_in_t [SKEW_CYCLES-1:0] main_in_q;
   logic         [SKEW_CYCLES-1:0] main_in_known_q;
+  logic                           take_in_drain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_in_q       <= '0;
       main_in_known_q <= '0;
+      take_in_drain_q <= 1'b0;
     end else begin
       main_in_q       <= {main_in_q[0], pair_core[ROLE_MAIN]};
       main_in_known_q <= {main_in_known_q[0], 1'b1};
+      take_in_drain_q <= (pair_regs_status.state == PAIR_DRAIN) && (pair_arb_token_take != '0);
     end
   end
 
@@ -98,6 +102,16 @@ module mln_pair_fence_formal
         if (pair_arb_rd_req[source].valid) begin
           assert (pair_arb_run && (pair_regs_status.state == PAIR_RUN));
         end
+      end
+
+      // The pair clear comes only with RESET, never with FENCED
+      if (pair_arb_clear) begin
+        assert (pair_regs_status.state == PAIR_RESET);
+      end
+
+      // A drain does not end while a token take may still overdraw
+      if (take_in_drain_q) begin
+        assert (pair_regs_status.state == PAIR_DRAIN);
       end
 
       // Cores held in reset and closed ports outside RUN

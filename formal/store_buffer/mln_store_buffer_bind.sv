@@ -8,6 +8,8 @@ module mln_store_buffer_bind;
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .ctrl_sb_run_i  (ctrl_sb_run_i),
+    .ctrl_sb_clear_i(ctrl_sb_clear_i),
+    .cmp_sb_block_i (cmp_sb_block_i),
     .core_sb_req_i  (core_sb_req_i),
     .cmp_sb_verify_i(cmp_sb_verify_i),
     .sb_axi_wr_req_o(sb_axi_wr_req_o),

@@ -8,6 +8,8 @@ module mln_store_buffer_props
   input logic                         clk_i,
   input logic                         rst_ni,
   input logic                         ctrl_sb_run_i,
+  input logic                         ctrl_sb_clear_i,
+  input logic                         cmp_sb_block_i,
   input mln_data_req_t                core_sb_req_i,
   input logic                         cmp_sb_verify_i,
   input mln_wr_req_t                  sb_axi_wr_req_o,
@@ -46,11 +48,16 @@ module mln_store_buffer_props
   logic                         past_valid_q = 1'b0;
   logic                         verify_q_prev;
   mln_sb_entry_t [SB_DEPTH-1:0] entry_prev;
+  logic                         load_left_prev;
+  logic          [  SB_IDX_W:0] head_prev;
 
   always_ff @(posedge clk_i) begin
-    past_valid_q  <= rst_ni;
+    past_valid_q <= rst_ni;
     verify_q_prev <= cmp_sb_verify_i;
-    entry_prev    <= entry_q;
+    entry_prev <= entry_q;
+    load_left_prev <= rst_ni && !ctrl_sb_run_i && !ctrl_sb_clear_i && (issue_q == head_q)
+        && (issue_q != verify_q) && entry_q[issue_q[SB_IDX_W-1:0]].load;
+    head_prev <= head_q;
   end
 
   // ==========================================================================
@@ -75,9 +82,10 @@ module mln_store_buffer_props
         assert ((entry_q[issue_idx].state == SB_VERIFIED) && !entry_q[issue_idx].load);
       end
 
-      // A device load is requested only in RUN
+      // A device load is requested only in RUN, and never once a mismatch
+      // has latched
       if (sb_arb_rd_req_o.valid) begin
-        assert (ctrl_sb_run_i);
+        assert (ctrl_sb_run_i && !cmp_sb_block_i);
       end
 
       // Pointers in order, and every state where the pointers put it
@@ -118,6 +126,11 @@ module mln_store_buffer_props
     // and a verified entry keeps its payload until it is freed
     newly_verified = 0;
     if (past_valid_q && rst_ni) begin
+      // Outside RUN a verified load at the head is dropped in one cycle
+      if (load_left_prev) begin
+        assert (head_q == head_prev + 1'b1);
+      end
+
       for (int unsigned index = 0; index < SB_DEPTH; index++) begin
         if ((entry_q[index].state == SB_VERIFIED) && (entry_prev[index].state != SB_VERIFIED)) begin
           assert (verify_q_prev);
