@@ -70,7 +70,10 @@ module mln_token_bucket #(
   logic [BUCKET_W-1:0] spent_after_refill;
   logic [BUCKET_W-1:0] available;
   logic [         1:0] take_count;
+  // The carry bit only matters on an overdraw, which takes the other arm
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  BUCKET_W:0] spent_after_take;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign spent_after_refill = spent_q - BUCKET_W'(refill);
   assign available          = (depth_i > spent_after_refill) ? depth_i - spent_after_refill : '0;
