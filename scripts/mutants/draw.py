@@ -19,12 +19,12 @@ HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the RTL only
 TESTS = (
     (r"mln_(secded_|tag_parity)",                                    "secded"),
     (r"mln_(ram_sp|rf_1r1w|reset_sync)\.",                           "ram"),
-    (r"mln_icache",                                                  "icache"),
-    (r"mln_(lockstep_cmp|commit_queue|store_buffer|pair_ctrl|pair)\.", "pair"),
-    (r"mln_(fill_arbiter|token_bucket)\.",                           "arbiter"),
-    (r"mln_axi_master",                                              "axi_master"),
-    (r"mln_(fault_unit|fcu_records|apb_regs)\.",                     "regs"),
-    (r"mln_dcls_top\.",                                              "top_program_detector"),
+    (r"mln_icache",                                                  "icache_mixed"),
+    (r"mln_(lockstep_cmp|commit_queue|store_buffer|pair_ctrl|pair)\.", "pair_random"),
+    (r"mln_(fill_arbiter|token_bucket)\.",                           "arbiter_random"),
+    (r"mln_axi_master",                                              "axi_master_traffic"),
+    (r"mln_(fault_unit|fcu_records|apb_regs)\.",                     "regs_random_3"),
+    (r"mln_dcls_top\.",                                              "top_program_all"),
 )
 
 # Line classes
