@@ -13,9 +13,12 @@ Melun-DCLS Design Review
 The architecture plan was reviewed against the requirements before design
 work started. The reviewers had no part in the plan. They worked concrete
 cases through it (operations that meet on the same state, full queues, errors
-and resets in mid-operation) and recomputed its budgets. Every fault below was
-shown with its failing case, and the plan was changed before the RTL was
-written. A second review of the changed plan added six cases (S1 to S6).
+and resets in mid-operation) and recomputed its budgets. Every fault they
+found was shown with its failing case, and the plan was changed before the
+RTL was written. A second review of the changed plan added six cases (S1 to
+S6). A later review of the built pair units and token bucket reproduced eight
+faults on the RTL (P1 to P8), which were fixed in the RTL and in the
+specification.
 
 The tests, proofs (``.sby``) and protocol models (``.m``) named in the last
 column are those of the test plan. A test marked *planned* does not exist yet,
@@ -105,4 +108,55 @@ S5    Failed prefetches take tokens, so a healthy     medium    A failed prefetc
 S6    The refetch after a tag parity invalidation     medium    That miss is an error refetch and takes one     ``icache_tag_other_way``,
       is an ordinary miss, so tag errors bypass the             token.                                          ``top_s6_tag_parity_token``,
       token bucket.                                                                                             ``top_tag_parity_other_way_hits``
+====  ==============================================  ========  ==============================================  ============================================
+
+4  Review of the Built Pair Units
+=================================
+
+The table below lists the faults that the review of the pair units and the
+token bucket reproduced on the RTL. The first test named in each row fails on
+the RTL as it was before the fix.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+P1    A mismatch drain waits for a demand fill, and   high      The drain also waits until the cache signals    ``pair_drain_last_beat``,
+      the bucket is empty. The fill ends with an                no token take, so the overdraw is seen in       ``pair_fence.sby``
+      error on its last beat. The drain ended in the            DRAIN and the pair ends in FENCED.
+      cycle after that beat, and the pair clear
+      refilled the bucket before the overdraw
+      arrived. The pair returned to RUN instead of
+      FENCED.
+P2    A software pair reset is written while a        medium    A drain that a software pair reset started or   ``pair_sw_reset_drain``
+      demand fill is out and the bucket is empty.               joined ends in RESET and then RUN. An overdraw
+      The fill fails during the drain, and its                  in it is ignored for the state, because the
+      overdraw ended the drain in FENCED, so the                pair clear refills the bucket.
+      software reset did not restart the pair.
+P3    A software pair reset, a mismatch and an        low       The first overdraw of each fence, in RUN or     ``pair_sw_reset_same_cycle``
+      overdraw fall in one cycle. Only                          DRAIN, raises ``EVT_TOKEN_FENCE`` one cycle
+      ``EVT_MISMATCH`` was raised, and neither the              after it, or two cycles after it when
+      records nor the counters showed the overdraw.             ``EVT_MISMATCH`` holds the control source.
+                                                                Entry into FENCED raises nothing.
+P4    An overdraw in RUN fences the pair. The step    low       There is no pair clear on entry to FENCED.      ``pair_fenced_clear``, ``pair_fence.sby``
+      into FENCED applied the pair clear, so the                Only the step from DRAIN to RESET clears the
+      fenced pair read a full bucket and no                     pair.
+      demotion in ``PAIR_STATUS``.
+P5    A mismatch latches in the cycle in which a      medium    Fill and device load requests are withdrawn in  ``pair_load_in_mismatch_cycle``,
+      verified device load requests its read. The               the cycle in which the mismatch latches (t+3),  ``store_buffer.sby``
+      pair was still in RUN, so the load was granted            through a flop in the comparator.
+      and read on the bus after the fault had been
+      found.
+P6    A fill waits for its grant when a mismatch      low       As for P5.                                      ``pair_fill_in_mismatch_cycle``
+      latches. It was granted in the latch cycle,
+      and the fenced pair issued a read that the
+      drain then had to wait for.
+P7    A device load is answered with EXOKAY. The      low       Only SLVERR and DECERR are errors, as for       ``pair_load_resp``, ``pair_store_buffer``
+      core received the error flag and                          stores and fills.
+      ``EVT_LOAD_ERROR`` was raised.
+P8    A bucket of depth 8 has three tokens spent,     low       The bucket keeps its spent count when the       ``token_bucket_depth``,
+      and software lowers the depth to 2 and raises             depth changes. An overdraw sets the spent       ``token_bucket_random``
+      it back. The bucket clipped its spent count to            count to the larger of the depth and the
+      the lower depth and then showed six tokens                count.
+      instead of five. At depth 2 one refill gave a
+      token, and the next take did not overdraw.
 ====  ==============================================  ========  ==============================================  ============================================

@@ -489,8 +489,12 @@ ID when all of these hold:
 
 * its cycle has compared clean,
 * every older store has received its write response,
-* the pair is in RUN and no mismatch has latched,
+* the pair is in RUN and no mismatch has latched (section 6.1),
 * *(rollback build)* the replay slot is free.
+
+Outside RUN a verified device load that has not been issued is dropped when it
+reaches the head of the store buffer. Verified stores behind it are still
+written in program order. The drop adds at most one cycle to a drain.
 
 The data goes to the main core's ``load_rsp``, right-justified and zero-extended
 from the byte lanes given by ``addr[3:0]`` and the size. The shadow core sees
@@ -501,10 +505,12 @@ loads.
 5.3  Write and read errors
 --------------------------
 
-A write response of SLVERR or DECERR raises ``EVT_STORE_ERROR`` with the
-store address. The store is lost and the core is not told. A read response
-other than OKAY on a device load answers the load with ``error`` high and
-raises ``EVT_LOAD_ERROR`` with the load address.
+A write response or a device load response is an error only when it is
+SLVERR or DECERR, as for fills. EXOKAY counts as OKAY, although the block
+makes no exclusive access. A write error raises ``EVT_STORE_ERROR`` with the
+store address. The store is lost and the core is not told. A device load
+answered with SLVERR or DECERR returns ``error`` high to the core and raises
+``EVT_LOAD_ERROR`` with the load address.
 
 Verified stores are held while a device load is outstanding, and a device
 load issues only when no store awaits its write response. A store error and
@@ -562,10 +568,11 @@ the pair is in RUN.
 The first mismatch latches. From that cycle until the pair is back in RUN
 nothing compared is accepted. A clean cycle that follows the mismatch cannot
 move the commit point past the faulty instruction. In the same cycle the
-main core's ``fetch_ready`` and ``data_ready`` go low. One cycle after the
-compare, the mismatch raises one ``EVT_MISMATCH`` with the mask of the
-channels that differed. Later mismatches raise no event until the pair is
-back in RUN.
+main core's ``fetch_ready`` and ``data_ready`` go low, and the pair withdraws
+its fill and device load requests, so no read of the pair is granted from the
+cycle in which the mismatch latches. One cycle after the compare, the mismatch
+raises one ``EVT_MISMATCH`` with the mask of the channels that differed. Later
+mismatches raise no event until the pair is back in RUN.
 
 Compared retire records enter the commit queue, which holds four records.
 An instruction commits when its final record is compared clean. This is the
@@ -584,52 +591,63 @@ file.
 The pair controller has six states (``mln_pair_state_e``). The table below
 lists them with the code read in ``PAIR_STATUS``.
 
-====  ===========  ============  =========================================================
+====  ===========  ============  ==============================================================
 Code  State        Core rst_n    Meaning
-====  ===========  ============  =========================================================
+====  ===========  ============  ==============================================================
 0     RESET        low           pair clear done, cores held for at least 16 cycles
 1     RUN          high          normal operation, compare on
 2     DRAIN        low           fenced, outstanding work completes
 3     RESTORE      low           *(rollback build)* golden words stream to both cores
 4     HELD         low           cores held until a software pair reset
-5     FENCED       low           cores held after an overdraw, until a software pair reset
-====  ===========  ============  =========================================================
+5     FENCED       low           cores held after an overdraw until a software pair reset,
+                                 bucket and demotion not cleared
+====  ===========  ============  ==============================================================
 
 The main core's ``rst_n`` is high exactly in the cycles in which the pair is in
 RUN. The fence is applied in the first cycle of each DRAIN. It puts both
 cores in reset, flushes the fetch pipeline and the replay queue, frees each
 fill slot whose read has not been granted (its way stays invalid), drops
-uncompared store buffer entries and unissued device loads, clears the delay
-lines, and stops the pair from making any new read request or sending any
-store that was not verified before the fence. A read granted in the fence
-cycle itself is issued and counts as granted.
+uncompared store buffer entries, clears the delay lines, and stops the pair
+from making any new read request or sending any store that was not verified
+before the fence. The pair requests no read in the fence cycle. A read
+granted before it is issued and counts as granted. A verified device load
+that has not been issued is dropped as in section 5.2.
 
 The drain is judged from the second cycle of DRAIN, so DRAIN lasts at least
-two cycles. It is complete when every granted fill has written its last row
-or ended with an error response, the issued device load has been answered,
-the store buffer is empty, and the commit queue is empty. Nothing that needs
-RUN is waited for.
+two cycles. It is complete when all of these hold:
 
-The pair clear (section 12.2) is applied in the first cycle of RESET or
-FENCED that follows a drain. In RESET that cycle is the first of the 16
-reset cycles.
+* every granted fill has written its last row or ended with an error
+  response,
+* the issued device load has been answered,
+* the store buffer and the commit queue are empty,
+* the cache signals no token take in that cycle.
+
+Nothing that needs RUN is waited for. The last condition keeps the pair in
+DRAIN until the bucket has reported the overdraw of every take. The overdraw
+caused by an error beat that ends the last fill of a drain therefore still
+arrives in DRAIN and decides the end of the drain.
+
+The pair clear (section 12.2) is applied in the first cycle of RESET that
+follows a drain, which is the first of the 16 reset cycles.
 
 The table below lists the transitions.
 
-==============  ==============================================  ==========  ===============================
+==============  ==============================================  ==========  ==============================
 From            Condition                                       To          Action
-==============  ==============================================  ==========  ===============================
+==============  ==============================================  ==========  ==============================
 block reset     reset released                                  RESET       16-cycle count starts
 RESET           16 cycles passed and ``PAIR_CTRL.HOLD`` clear   RUN         cores leave reset
 RESET           software pair reset                             DRAIN       fence, the sequence restarts
 RUN             mismatch latched                                DRAIN       fence, ``EVT_MISMATCH``
-RUN             token taken with none left (overdraw)           DRAIN       fence
+RUN             token taken with none left (overdraw)           DRAIN       fence, ``EVT_TOKEN_FENCE``
 RUN, FENCED,    software pair reset                             DRAIN       fence
 HELD, RESTORE
-DRAIN           drain complete after a mismatch (base build)    RESET       pair clear
-                or a software pair reset
-DRAIN           drain complete after an overdraw                FENCED      pair clear,
-                                                                            ``EVT_TOKEN_FENCE``
+DRAIN           drain complete, and a software pair reset       RESET       pair clear
+                started or joined the drain
+DRAIN           drain complete after a mismatch with no         RESET       pair clear
+                overdraw (base build)
+DRAIN           drain complete after an overdraw, with no       FENCED      no pair clear
+                software pair reset
 DRAIN           drain complete after a mismatch, with the       RESTORE     *(rollback build)*
                 retry count below 3 and golden state usable
 DRAIN           drain complete after a mismatch, with the       HELD        ``EVT_HELD``
@@ -637,15 +655,25 @@ DRAIN           drain complete after a mismatch, with the       HELD        ``EV
 RESTORE         final word sent                                 RUN         retry count + 1
 RESTORE         golden double-bit error                         HELD        ``EVT_GOLDEN_DOUBLE``,
                                                                             ``EVT_HELD``
-==============  ==============================================  ==========  ===============================
+==============  ==============================================  ==========  ==============================
 
 In RESET the 16-cycle count restarts on each entry. *(rollback build)* The pair
 also stays in RESET until the golden file has been initialised (section 6.6).
 
-An overdraw acts only in RUN and DRAIN. A software pair reset that arrives
-during DRAIN does not restart the drain. Within one DRAIN the later of a
-software pair reset and an overdraw decides whether the drain ends in RESET
-or in FENCED, and in the same cycle the software pair reset wins.
+An overdraw acts only in RUN and DRAIN. One reported in RUN, or in any cycle
+of a drain, ends the drain in FENCED unless a software pair reset started or
+joined that drain. A drain that a software pair reset started or joined always
+ends in RESET, and an overdraw in it is ignored for the state, because the
+pair clear refills the bucket. A software pair reset that arrives during DRAIN
+does not restart the drain.
+
+The first overdraw of each fence, in RUN or in DRAIN, raises
+``EVT_TOKEN_FENCE``, also when a software pair reset then decides the end of
+the drain. The event is raised in the cycle after the bucket reports the
+overdraw, or one cycle later when ``EVT_MISMATCH`` takes the control event
+source in that cycle.
+Later overdraws in the same drain raise no event, and entry into FENCED raises
+none.
 
 6.3  Mismatch sequence without rollback
 ---------------------------------------
@@ -660,7 +688,8 @@ Cycle        At the ports
 ===========  ==============================================================
 t            main core presents the differing output
 t+2          shadow core presents its output
-t+3          mismatch latched, main ``fetch_ready`` and ``data_ready`` low
+t+3          mismatch latched, main ``fetch_ready`` and ``data_ready`` low,
+             fill and device load requests withdrawn
 t+4          state DRAIN, fence, main ``rst_n`` low, no new AXI read request,
              ``EVT_MISMATCH`` raised
 t+5          mismatch record queued, if the record queue has room
@@ -690,11 +719,18 @@ drained, and then stays in FENCED with both cores in reset and
 ``irq_fatal_o[p]`` high. A pair in HELD behaves the same way. A software pair
 reset is the only way out of FENCED and HELD.
 
+Entry into FENCED does not clear the pair. The overdraw leaves the bucket
+empty and the pair demoted, and ``PAIR_STATUS`` of the fenced pair shows this
+until refills restore tokens. Refills continue at the normal rate in DRAIN and
+FENCED (section 7.2). Only the pair clear of a software pair reset fills the
+bucket at once.
+
 A software pair reset is started by writing 1 to ``PAIR_CTRL.RESET``. It runs
-the fence, drain, clear and 16-cycle reset from any state and ends in RUN,
-except for the overdraw case of section 6.2. It does not touch the registers,
-the record queues, the counters or any other pair. For a write whose access
-phase is in cycle a, the pair is in DRAIN from cycle a+2.
+the fence, drain, clear and 16-cycle reset from any state and always ends in
+RESET and then RUN, also when an overdraw arrives during its drain (section
+6.2). It does not touch the registers, the record queues, the counters or any
+other pair. For a write whose access phase is in cycle a, the pair is in DRAIN
+from cycle a+2.
 
 ``PAIR_CTRL.HOLD`` keeps a pair in RESET, with its cores in reset, for as long
 as it is set. HOLD acts only in RESET. Setting it in RUN has no effect until
@@ -764,14 +800,21 @@ when, for k = 0, 1 and 2, at most k of the other waiting pairs have a slack of
 k or less. Otherwise the pair with the least slack is granted, ties broken in
 round-robin order.
 
+When other pairs request, the four-grant bound takes precedence over the
+weights. A pair with a weight of 4 gets at most two consecutive grants while
+the three other pairs request, and at most three while two other pairs
+request.
+
 7.2  Token buckets
 ------------------
 
-Each pair has a token bucket of depth D (``BUCKET`` [3:0], 1 to 15), which is
-full after a block reset and after a pair clear. While the bucket holds fewer
-than D tokens a refill counter runs, and each time it reaches P (``BUCKET``
-[31:16]) it adds one token and restarts. The counter is held at zero while the
-bucket is full, and the first refill comes P cycles after the first take. A
+Each pair has a token bucket of depth D (``BUCKET`` [3:0], 1 to 15). The
+bucket counts the tokens it has spent and holds D minus that count, or no
+token when the count is D or more. The spent count is zero after a block
+reset and after a pair clear. While it is not zero a refill counter runs, and
+each time the counter reaches P (``BUCKET`` [31:16]) the spent count drops by
+one and the counter restarts. The counter is held at zero while the spent
+count is zero, and the first refill comes P cycles after the first take. A
 refill in the same cycle as a take counts as an available token. The table
 below lists what takes a token.
 
@@ -786,13 +829,23 @@ prefetch ending in an error response           0
 device load or store error                     0
 =============================================  ======  ==============================
 
-A pair is demoted as soon as its bucket holds fewer than D tokens, and
-promoted when it is full again. The arbiter treats a pair as demoted already
-in the cycle of its take. A demoted pair is granted only when it has no read
-in flight, counted from grant to last beat, and no pair that is not demoted
-requests. A token taken with none left is an overdraw, which the bucket
-reports in the cycle after the take. The pair is then fenced and ends in
-FENCED (section 6.4). Two tokens can be taken in one cycle, and both count.
+A pair is demoted while its spent count is not zero, and promoted when the
+count returns to zero. The arbiter treats a pair as demoted already in the
+cycle of its take. A demoted pair is granted only when it has no read in
+flight, counted from grant to last beat, and no pair that is not demoted
+requests. Two tokens can be taken in one cycle, and both count.
+
+A token taken with none left is an overdraw, which the bucket reports in the
+cycle after the take. An overdraw empties the bucket, and the spent count
+becomes the larger of D and its old value. The pair is then fenced (section
+6.2).
+
+A change of D acts at once, and the spent count is kept. When D is lowered to
+the spent count or below, the bucket shows no token until enough refills have
+brought the count below D, and a take before that is an overdraw. When D is
+raised, the bucket holds the new D minus the spent count. For example, a
+bucket of depth 8 with three tokens spent shows no token when D is lowered to
+2, and five tokens when D is raised back to 8.
 
 ``PAIR_STATUS`` shows the tokens and the demotion of each pair.
 
@@ -1017,10 +1070,8 @@ device mask) is zero. ``RETRY_WINDOW`` and ``SCRUB_INTERVAL`` have no effect in
 the base build.
 
 The refill period and the weights can be changed under traffic. A new refill
-period takes effect one cycle after the register changes. A bucket counts the
-tokens it has spent, so a new depth acts at once. A full bucket stays full,
-and a bucket that is not full holds the new depth less the tokens spent, or no
-token when the new depth does not exceed the tokens spent. The depth should be
+period takes effect one cycle after the register changes. A new depth acts at
+once on the spent count of each bucket (section 7.2). The depth should be
 changed only while the pairs are held in reset, because a lower depth can
 leave a pair with no token and fence it at its next take.
 
@@ -1076,10 +1127,10 @@ valid bits, replacement state and fill slots, the store buffer, the
 comparator and its delay lines, the commit queue, the replay slot, the retry
 count, and the pair's token bucket (to full), wait count and demotion. It
 does not touch the shared units, the registers, the record queue, the counters
-or another pair. Its sources are the software pair reset, the mismatch
-sequence of the base build and the entry into FENCED after an overdraw.
-Because the drain comes first, no AXI4 response for the pair can arrive after
-the clear.
+or another pair. Its sources are the software pair reset and the mismatch
+sequence of the base build. It is applied only on the step from DRAIN to
+RESET. Because the drain comes first, no AXI4 response for the pair can arrive
+after the clear.
 
 12.3  Outputs during reset
 --------------------------
@@ -1151,19 +1202,26 @@ commit and scrubber write-back, one golden word   the commit wins, the write-bac
 two or more events of one pair in one cycle       pushed in source order as space allows
 APB pop and an event of one pair in one cycle     the pop first, then the push
 ``CLR_COUNTERS`` and an event in one cycle        the clear first, then the event is counted
-mismatch and overdraw in one cycle                the overdraw wins, the pair ends in FENCED
-overdraw while draining after a mismatch          the drain ends in FENCED
-software pair reset and a mismatch or overdraw    the software reset wins and the pair ends in RUN, ``EVT_MISMATCH``
-in one cycle                                      is raised for a mismatch, ``EVT_TOKEN_FENCE`` is not raised
+mismatch latch and a fill or device load request  the request is withdrawn in the latch cycle, no read is granted
+mismatch and overdraw in one cycle                the pair ends in FENCED, ``EVT_MISMATCH`` in the next cycle and
+                                                  ``EVT_TOKEN_FENCE`` one cycle later
+overdraw while draining after a mismatch          the drain ends in FENCED, ``EVT_TOKEN_FENCE`` for the first
+                                                  overdraw only, also when it comes from the error beat that ends
+                                                  the last fill
+software pair reset and a mismatch or overdraw    the pair ends in RESET and then RUN, ``EVT_MISMATCH`` is raised for
+in one cycle                                      a mismatch and ``EVT_TOKEN_FENCE`` for an overdraw, one cycle
+                                                  after ``EVT_MISMATCH`` when both are raised
 software pair reset during DRAIN or RESET         see section 6.2
-software pair reset and overdraw in one DRAIN     see section 6.2
+software pair reset and overdraw in one DRAIN     the pair ends in RESET and then RUN whatever their order,
+                                                  ``EVT_TOKEN_FENCE`` for the first overdraw
 token take and refill in one cycle                see section 7.2
 a second mismatch during DRAIN or RESTORE         ignored, the comparator is off
 fence and a fill slot waiting for its grant       the slot is freed, its way stays invalid
-fence and a grant in the same cycle               see section 6.2
+fence and a read request in the same cycle        no grant, no read is requested in the fence cycle or after it
 fence and a granted fill or issued device load    the read completes during DRAIN, its data is not delivered, a
                                                   device load error still raises ``EVT_LOAD_ERROR``
-fence and a device load waiting for a store       the load is dropped, the store completes
+fence and a device load waiting for a store       the load is dropped when it reaches the head of the store buffer,
+                                                  verified stores before and behind it are written
 ================================================  ==================================================================
 
 14  Targets

@@ -87,7 +87,8 @@ Test                                Checks                                      
 ``pair_lockstep_cmp``               compare delay, channel mask and latch                      exists
 ``pair_commit_queue``               record order, instruction cut by a mismatch, drain         exists
 ``pair_store_buffer``,              order, full buffer, write errors, loads behind stores and  exists
-``pair_store_buffer_init``          fences, also from a random initial state
+``pair_store_buffer_init``          fences, a dropped device load with verified stores behind
+                                    it, EXOKAY load answers, also from a random initial state
 ``pair_ctrl``                       state sequence and timing against a model of the pair      exists
                                     controller
 ``pair_mismatch_timing``            the cycles of section 6.3 of the specification with        exists
@@ -100,9 +101,29 @@ Test                                Checks                                      
                                     record
 ``pair_fenced``                     overdraw to FENCED, no request while fenced, software      exists
                                     pair reset with HOLD, release
+``pair_drain_last_beat``            review row P1, a mismatch drain whose last fill fails on   exists
+                                    its last beat with the bucket empty ends in FENCED, one
+                                    ``EVT_TOKEN_FENCE`` in the cycle after the overdraw
+``pair_sw_reset_drain``             review row P2, an overdraw in the drain of a software      exists
+                                    pair reset, the pair ends in RUN with a full bucket
+``pair_sw_reset_same_cycle``        review row P3, software pair reset, mismatch and overdraw  exists
+                                    in one cycle, ``EVT_TOKEN_FENCE`` one cycle behind
+                                    ``EVT_MISMATCH``, the pair ends in RUN
+``pair_fenced_clear``               review row P4, overdraw in RUN, FENCED without a pair      exists
+                                    clear, the bucket stays empty until the software pair
+                                    reset
+``pair_load_in_mismatch_cycle``     review row P5, a mismatch latched in each cycle around a   exists
+                                    device load's request, no read granted from the latch
+                                    cycle, the device read once per run
+``pair_fill_in_mismatch_cycle``     review row P6, a fill waiting for its grant when the       exists
+                                    mismatch latches, no grant from the latch cycle
+``pair_load_resp``                  review row P7, device loads answered OKAY, EXOKAY, SLVERR  exists
+                                    and DECERR, only the last two with the error flag and
+                                    ``EVT_LOAD_ERROR``
 ``pair_random``,                    random programs on two core models and a bus model with    exists
-``pair_random_init``                two faults of random kind, also from a random initial
-                                    state
+``pair_random_2``,                  two faults of random kind, on three seeds and from a
+``pair_random_3``,                  random initial state
+``pair_random_init``
 ``pair_store_full_stall``           three back-to-back stores into a full buffer, fault while  planned
                                     the third waits (counterexample 6)
 ``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
@@ -114,6 +135,10 @@ Test                                Checks                                      
                                     demoted
 ``arbiter_refill``                  refill timing                                              exists
 ``arbiter_reset``                   reset in mid-traffic                                       exists
+``token_bucket_depth``              review row P8, depth lowered below the spent count and     exists
+                                    raised back, against a spent-count model
+``token_bucket_random``             the same model with random takes, clears, refill periods   exists
+                                    and depth changes that do not go below the spent count
 ``axi_master_traffic``              AXI forms, interleaved R beats, write order,               exists
                                     backpressure, from a random initial state
 ``axi_master_rate``                 one AR per cycle, request to AR in one cycle, one store    exists
@@ -216,10 +241,13 @@ Run                     Checks                                                  
 ``icache.sby``          no word read with a nonzero syndrome is answered as good,   induction, 6   exists
                         a line completed by a fill is valid in the next cycle
 ``store_buffer.sby``    no unverified store on the write port, a device load is     induction, 4   exists
-                        requested only in RUN
+                        requested only in RUN and never once a mismatch has
+                        latched, a verified load at the head is dropped in one
+                        cycle outside RUN
 ``pair_fence.sby``      a pair out of RUN, fenced ones included, requests no read   induction, 24  exists
                         and holds its cores in reset, shadow inputs equal the main
-                        inputs two cycles late
+                        inputs two cycles late, no drain ends with a token take in
+                        flight, the pair clear comes only with RESET
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
@@ -345,4 +373,8 @@ C14   every PSLVERR cause of section 11
 C15   R beats of different IDs interleaved, AWREADY and WREADY in different cycles
 C16   block reset and pair reset in mid-traffic, and an access in the first cycle after
       each
+C17   overdraw in RUN, in the drain of a mismatch and in the drain of a software pair
+      reset, and a software pair reset, a mismatch and an overdraw in one cycle
+C18   bucket depth lowered to the spent count or below and raised back, and a take while
+      the lowered depth leaves no token
 ====  ==================================================================================
