@@ -45,6 +45,10 @@ module mln_icache
   // Array schedule
   logic                                                       scrub_valid;
   logic                                                       scrub_forced;
+  logic                                                       scrub_held_q;
+  logic                    [  ROW_IDX_W-1:0]                  scrub_held_row_q;
+  logic                                                       scrub_hold;
+  logic                                                       scrub_forced_read;
   logic                                                       row_pending_any;
   logic                                                       row_urgent;
   logic                                                       array_free;
@@ -63,6 +67,8 @@ module mln_icache
   logic                                                       fetch_read;
   logic                                                       scrub_unforced;
   logic                                                       scrub_go;
+  logic                                                       scrub_ack;
+  logic                    [  ROW_IDX_W-1:0]                  scrub_row;
   logic                                                       data_read;
   logic                                                       tag_read;
   logic                    [  ROW_IDX_W-1:0]                  array_row;
@@ -88,6 +94,7 @@ module mln_icache
   logic                    [      SET_W-1:0]                  pipe_f2_set;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid_next;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_scrub_clear;
   logic                    [     PLRU_W-1:0]                  pipe_f2_plru_next;
   logic                                                       pipe_deliver;
   logic                                                       pipe_deliver_error;
@@ -111,6 +118,7 @@ module mln_icache
   logic                                                       pipe_f2_lookup;
   logic                                                       pipe_f2_fetch;
   logic                    [ CACHE_WAYS-1:0]                  pipe_f2_match;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_parity;
   logic                                                       pipe_f3_lookup;
   logic                                                       pipe_f3_fetch;
   logic                    [TRACK_IDX_W-1:0]                  pipe_f3_idx;
@@ -155,9 +163,6 @@ module mln_icache
   logic                    [ FILL_SLOTS-1:0][ BEAT_CNT_W-1:0] slot_beat_count;
   mln_icache_row_write_t   [ FILL_SLOTS-1:0]                  slot_row_write;
   logic                    [ FILL_SLOTS-1:0]                  slot_error_first;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                    [ FILL_SLOTS-1:0]                  slot_row_overrun;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                    [ FILL_SLOTS-1:0]                  slot_busy;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
 
@@ -167,8 +172,12 @@ module mln_icache
   logic                    [ CACHE_WAYS-1:0]                  scrub_f2_touch;
   logic                    [ CACHE_WAYS-1:0]                  scrub_f3_touch;
   logic                    [ CACHE_WAYS-1:0]                  scrub_f3_valid;
+  logic                                                       scrub_ready;
   mln_icache_valid_upd_t                                      scrub_valid_upd;
   mln_event_t                                                 scrub_event;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                       scrub_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Outputs
   mln_fetch_rsp_t                                             rsp_next;
@@ -184,9 +193,7 @@ module mln_icache
   // Array schedule
   // ==========================================================================
 
-  // Priority: forced scrub, row writes, probe, replay, new fetch, unforced scrub.
-  // A row that has waited one cycle goes ahead of a forced scrub read, because
-  // the slot's next row can complete in the following cycle.
+  // Priority: forced scrub, row writes, probe, replay, new fetch, unforced scrub
   always_comb begin
     row_pending_any = 1'b0;
     row_urgent      = 1'b0;
@@ -198,10 +205,32 @@ module mln_icache
 
   // The reset input gates the handshakes, so nothing is accepted during reset
   // and a fetch presented across it is accepted in the first cycle after.
-  assign scrub_valid    = rst_ni && scrub_icache_req_i.valid;
-  assign scrub_forced   = scrub_valid && scrub_icache_req_i.forced && !row_urgent;
-  assign write_go       = !scrub_forced && row_pending_any;
-  assign array_free     = rst_ni && !scrub_forced && !row_pending_any;
+  // A scrubber read, forced or not, waits while its events would find the
+  // event queue full.
+  assign scrub_valid       = rst_ni && scrub_icache_req_i.valid && scrub_ready;
+  assign scrub_forced      = scrub_valid && scrub_icache_req_i.forced;
+
+  // Held forced read
+  // A forced read is always taken at once. When a row has already waited a
+  // cycle, the row is written first and the read is held for one cycle, in
+  // which it goes ahead of everything else. This keeps a fill within its
+  // latency when forced reads come back to back, which the scrubber itself
+  // never does. Such reads then stay one cycle late until a cycle without one.
+  assign scrub_hold        = scrub_forced && (scrub_held_q || row_urgent);
+  assign scrub_forced_read = scrub_held_q || (scrub_forced && !row_urgent);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scrub_held_q <= 1'b0;
+    else scrub_held_q <= scrub_hold;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scrub_held_row_q <= '0;
+    else if (scrub_hold) scrub_held_row_q <= scrub_icache_req_i.row;
+  end
+
+  assign write_go       = !scrub_forced_read && row_pending_any;
+  assign array_free     = rst_ni && !scrub_forced_read && !row_pending_any;
   assign lookup_open    = array_free && ctrl_icache_run_i;
   assign pipe_open      = lookup_open && !kill;
   assign probe_go       = pipe_open && probe_valid_q;
@@ -210,7 +239,9 @@ module mln_icache
   assign fetch_go       = icache_core_ready_o && core_icache_req_i.valid;
   assign pipe_busy      = probe_go || replay_go || fetch_go;
   assign scrub_unforced = array_free && scrub_valid && !scrub_icache_req_i.forced && !pipe_busy;
-  assign scrub_go       = scrub_forced || scrub_unforced;
+  assign scrub_go       = scrub_forced_read || scrub_unforced;
+  assign scrub_ack      = scrub_forced || scrub_unforced;
+  assign scrub_row      = scrub_held_q ? scrub_held_row_q : scrub_icache_req_i.row;
 
   // Lookup reads of the arrays leave out the kill, which arrives late through
   // a wide buffer tree. A read started in a kill cycle is dropped in F2.
@@ -251,7 +282,7 @@ module mln_icache
 
   assign data_read = fetch_read || replay_read || scrub_go;
   assign tag_read  = fetch_read || replay_read || probe_read || scrub_go;
-  assign array_row = scrub_go ? scrub_icache_req_i.row : row_of(pipe_f1_addr);
+  assign array_row = scrub_go ? scrub_row : row_of(pipe_f1_addr);
   assign array_set = array_row[ROW_IDX_W-1:1];
 
   // ==========================================================================
@@ -405,9 +436,10 @@ module mln_icache
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
       set_ways |= upd_ways(fill_valid_upd[s], pipe_f2_set);
     end
-    pipe_f2_valid      = valid_q[pipe_f2_set] & ~upd_ways(valid_upd_q, pipe_f2_set);
-    pipe_f2_valid_next = (pipe_f2_valid & ~upd_ways(scrub_valid_upd, pipe_f2_set)) | set_ways;
-    pipe_f2_plru_next  = plru_q[pipe_f2_set];
+    pipe_f2_scrub_clear = upd_ways(scrub_valid_upd, pipe_f2_set);
+    pipe_f2_valid       = valid_q[pipe_f2_set] & ~upd_ways(valid_upd_q, pipe_f2_set);
+    pipe_f2_valid_next  = (pipe_f2_valid & ~pipe_f2_scrub_clear) | set_ways;
+    pipe_f2_plru_next   = plru_q[pipe_f2_set];
     if (plru_upd_q.valid && plru_upd_q.set == pipe_f2_set) pipe_f2_plru_next = plru_upd_q.bits;
   end
 
@@ -449,6 +481,7 @@ module mln_icache
       .f2_valid_i       (pipe_f2_valid),
       .f2_valid_next_i  (pipe_f2_valid_next),
       .f2_plru_next_i   (pipe_f2_plru_next),
+      .f2_scrub_clear_i (pipe_f2_scrub_clear),
       .f3_set_o         (pipe_f3_set),
       .last_valid_upd_i (valid_upd_q),
       .last_plru_upd_i  (plru_upd_q),
@@ -476,6 +509,7 @@ module mln_icache
       .f2_lookup_o      (pipe_f2_lookup),
       .f2_fetch_o       (pipe_f2_fetch),
       .f2_match_o       (pipe_f2_match),
+      .f2_parity_o      (pipe_f2_parity),
       .f3_lookup_o      (pipe_f3_lookup),
       .f3_fetch_o       (pipe_f3_fetch),
       .f3_idx_o         (pipe_f3_idx),
@@ -578,7 +612,6 @@ module mln_icache
         .status_o     (slot_status[s]),
         .row_write_o  (slot_row_write[s]),
         .error_first_o(slot_error_first[s]),
-        .row_overrun_o(slot_row_overrun[s]),
         .busy_o       (slot_busy[s])
     );
 
@@ -615,6 +648,7 @@ module mln_icache
       .rst_ni         (rst_ni),
       .go_i           (scrub_go),
       .set_i          (array_set),
+      .held_read_i    (scrub_held_q),
       .tag_rdata_i    (tag_rdata),
       .data_rdata_i   (data_rdata),
       .f2_set_o       (scrub_f2_set),
@@ -623,8 +657,10 @@ module mln_icache
       .f3_touch_i     (scrub_f3_touch),
       .f3_line_valid_i(scrub_f3_valid),
       .slot_i         (slot_status),
+      .ready_o        (scrub_ready),
       .valid_upd_o    (scrub_valid_upd),
-      .event_o        (scrub_event)
+      .event_o        (scrub_event),
+      .overflow_o     (scrub_overflow)
   );
 
   // ==========================================================================
@@ -678,7 +714,7 @@ module mln_icache
   end
 
   assign icache_core_ready_o      = fetch_open && !ctrl_icache_block_i;
-  assign icache_scrub_ack_o       = scrub_go;
+  assign icache_scrub_ack_o       = scrub_ack;
   assign icache_fcu_fetch_event_o = fetch_event_q;
   assign icache_fcu_fill_event_o  = fill_event_q;
   assign icache_fcu_scrub_event_o = scrub_event_q;

@@ -25,6 +25,7 @@ module mln_icache_checker
     input logic                                                      pipe_f2_lookup,
     input logic                                                      pipe_f2_fetch,
     input logic                    [ CACHE_WAYS-1:0]                 pipe_f2_match,
+    input logic                    [ CACHE_WAYS-1:0]                 pipe_f2_parity,
     input logic                                                      pipe_f3_lookup,
     input logic                                                      pipe_f3_fetch,
     input logic                    [TRACK_IDX_W-1:0]                 pipe_f3_idx,
@@ -43,14 +44,17 @@ module mln_icache_checker
     input logic                    [TRACK_PTR_W-1:0]                 replay_issued,
     input mln_icache_wait_e                                          replay_wait,
     input mln_icache_slot_status_t [ FILL_SLOTS-1:0]                 slot_status,
-    input logic                    [ FILL_SLOTS-1:0]                 slot_row_overrun,
     input logic                    [ FILL_SLOTS-1:0]                 slot_write_go,
     input mln_icache_row_write_t   [ FILL_SLOTS-1:0]                 slot_row_write,
     input mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                 fill_valid_upd,
     input logic                    [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
     input logic                    [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                     valid_upd_q,
-    input mln_icache_plru_upd_t                                      plru_upd_q
+    input mln_icache_plru_upd_t                                      plru_upd_q,
+    input mln_scrub_req_t                                            scrub_icache_req_i,
+    input logic                                                      icache_scrub_ack_o,
+    input logic                                                      scrub_ready,
+    input logic                                                      scrub_overflow
 );
 
   logic kill;
@@ -171,9 +175,11 @@ module mln_icache_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) f3_bad |-> !pipe_deliver)
   else $error("F3 delivers a hit with syndrome %h", reference_syndrome);
 
+  // A tag with bad parity can equal the tag of another way. The parity error
+  // then drops the whole set, so only ways with good parity must hit alone.
   a_one_hot_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_f2_lookup |-> $onehot0(
-      pipe_f2_match
+      pipe_f2_match & ~pipe_f2_parity
   ))
   else $error("line valid in more than one way");
 
@@ -258,6 +264,11 @@ module mln_icache_checker
       line_done_q |-> (line_set_valid & line_way_q) == line_way_q)
     else $error("slot %0d completed a line in set %0d that is not valid", s, line_set_q);
 
+    a_rows_while_filling :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_row_write[s].valid |-> slot_status[s].state == SLOT_FILL)
+    else $error("slot %0d holds a row outside a fill", s);
+
     a_request_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (icache_arb_rd_req_o[s].valid && !arb_icache_grant_i[s] && !kill)
@@ -273,10 +284,6 @@ module mln_icache_checker
         icache_arb_rd_req_o[s].addr, cfg_i.device_base, cfg_i.device_mask
     ))
     else $error("slot %0d requests %h in the device region", s, icache_arb_rd_req_o[s].addr);
-
-    a_row_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_row_overrun[s])
-    else $error("slot %0d row buffer overwritten before its write", s);
 
     // Input contracts of the arbiter and the AXI master
     a_grant_with_request :
@@ -306,6 +313,24 @@ module mln_icache_checker
       slot_status[1].line
   ) && slot_status[0].way == slot_status[1].way))
   else $error("both slots hold one line or one way");
+
+  // ==========================================================================
+  // Scrubber port
+  // ==========================================================================
+
+  a_forced_scrub_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (scrub_icache_req_i.valid && scrub_icache_req_i.forced && scrub_ready) |-> icache_scrub_ack_o)
+  else $error("forced scrubber read of row %0d not taken", scrub_icache_req_i.row);
+
+  a_scrub_ack_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    icache_scrub_ack_o |-> scrub_icache_req_i.valid && scrub_ready)
+  else $error("scrubber read taken without a request or without event queue room");
+
+  a_scrub_events_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !scrub_overflow)
+  else $error("scrubber finding pushed into a full event queue");
 
   // ==========================================================================
   // Control inputs
@@ -342,6 +367,7 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .pipe_f2_lookup     (pipe_f2_lookup),
     .pipe_f2_fetch      (pipe_f2_fetch),
     .pipe_f2_match      (pipe_f2_match),
+    .pipe_f2_parity     (pipe_f2_parity),
     .pipe_f3_lookup     (pipe_f3_lookup),
     .pipe_f3_fetch      (pipe_f3_fetch),
     .pipe_f3_idx        (pipe_f3_idx),
@@ -360,12 +386,15 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .replay_issued      (replay_issued),
     .replay_wait        (replay_wait),
     .slot_status        (slot_status),
-    .slot_row_overrun   (slot_row_overrun),
     .slot_write_go      (slot_write_go),
     .slot_row_write     (slot_row_write),
     .fill_valid_upd     (fill_valid_upd),
     .valid_q            (valid_q),
     .plru_q             (plru_q),
     .valid_upd_q        (valid_upd_q),
-    .plru_upd_q         (plru_upd_q)
+    .plru_upd_q         (plru_upd_q),
+    .scrub_icache_req_i (scrub_icache_req_i),
+    .icache_scrub_ack_o (icache_scrub_ack_o),
+    .scrub_ready        (scrub_ready),
+    .scrub_overflow     (scrub_overflow)
 );

@@ -20,7 +20,6 @@ module mln_icache_fill
     output mln_icache_slot_status_t status_o,
     output mln_icache_row_write_t   row_write_o,
     output logic                    error_first_o,
-    output logic                    row_overrun_o,
     output logic                    busy_o
 );
 
@@ -38,12 +37,11 @@ module mln_icache_fill
   logic                                     error_next;
   logic                   [ BEAT_CNT_W-1:0] beat_count_q;
   logic                   [ BEAT_CNT_W-1:0] beat_count_next;
-  logic                                     row_pending_q;
-  logic                                     row_pending_next;
-  logic                                     row_last_q;
+  logic                   [  LINE_ROWS-1:0] row_pending_q;
+  logic                   [  LINE_ROWS-1:0] row_pending_next;
   logic                                     row_waited_q;
   logic                   [BEAT_CODE_W-1:0] first_code_q     [LINE_ROWS];
-  logic                   [BEAT_CODE_W-1:0] second_code_q;
+  logic                   [BEAT_CODE_W-1:0] second_code_q    [LINE_ROWS];
   logic                                     tag_parity;
 
   logic                                     alloc_take;
@@ -51,6 +49,8 @@ module mln_icache_fill
   logic                                     beat_take;
   logic                                     beat_last;
   logic                                     row_done;
+  logic                                     done_row;
+  logic                                     write_sel;
   logic                                     row_written;
 
   assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state_q == SLOT_IDLE);
@@ -58,10 +58,11 @@ module mln_icache_fill
   assign beat_take   = beat_i.valid && (state_q == SLOT_FILL);
   assign beat_last   = beat_take && (beat_count_q == BEAT_CNT_W'(FILL_BEATS - 1));
   assign row_done    = beat_take && beat_count_q[0] && !beat_i.error && !error_q;
-  assign row_written = write_go_i && row_pending_q;
+  assign done_row    = beat_count_q[1];
+  assign write_sel   = !row_pending_q[0];
+  assign row_written = write_go_i && (|row_pending_q);
 
   assign error_first_o = beat_take && beat_i.error && !error_q;
-  assign row_overrun_o = row_done && row_pending_q && !write_go_i;
 
   // ==========================================================================
   // Slot sequence
@@ -81,7 +82,7 @@ module mln_icache_fill
       end
       SLOT_FILL: begin
         if (beat_last && (beat_i.error || error_q)) state_next = SLOT_LINGER;
-        else if (row_written && row_last_q) state_next = SLOT_LINGER;
+        else if (row_written && write_sel) state_next = SLOT_LINGER;
       end
       SLOT_LINGER: begin
         state_next = SLOT_IDLE;
@@ -104,12 +105,15 @@ module mln_icache_fill
     else if (beat_take) beat_count_next = beat_count_q + 1'b1;
   end
 
-  // A row that meets an error beat is dropped, so the line never turns valid.
+  // Rows are written in burst order. An error beat drops every row still
+  // pending, so the line never turns valid. Rows are pending only while the
+  // slot fills, so the allocation is left out, which keeps the F3 decision
+  // off these flops.
   always_comb begin
     row_pending_next = row_pending_q;
-    if (row_done) row_pending_next = 1'b1;
-    else if (row_written || error_first_o) row_pending_next = 1'b0;
-    if (clear_i || alloc_take) row_pending_next = 1'b0;
+    if (row_written) row_pending_next[write_sel] = 1'b0;
+    if (row_done) row_pending_next[done_row] = 1'b1;
+    if (error_first_o || clear_i) row_pending_next = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +121,7 @@ module mln_icache_fill
       state_q       <= SLOT_IDLE;
       error_q       <= 1'b0;
       beat_count_q  <= '0;
-      row_pending_q <= 1'b0;
+      row_pending_q <= '0;
     end else begin
       state_q       <= state_next;
       error_q       <= error_next;
@@ -148,11 +152,12 @@ module mln_icache_fill
   // Beat and row buffers
   // ==========================================================================
 
-  // Each row has its own buffer for its even beat, loaded in every cycle that
-  // waits for that beat, which keeps the R handshake off the wide enables.
-  // The odd beat buffer takes every odd beat, and a row that meets an error
-  // is never written.
-  for (genvar r = 0; r < LINE_ROWS; r++) begin : g_first
+  // Both rows of the line have their own buffers, so a row can wait behind
+  // forced scrubber reads and the other slot for as long as it takes. Each
+  // buffer loads in every cycle that waits for its beat, which keeps the R
+  // handshake off the wide enables, and a row that meets an error is never
+  // written.
+  for (genvar r = 0; r < LINE_ROWS; r++) begin : g_row
     localparam int unsigned ROW = r;
 
     always_ff @(posedge clk_i) begin
@@ -160,21 +165,18 @@ module mln_icache_fill
         first_code_q[r] <= beat_i.code;
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW + 1)) begin
+        second_code_q[r] <= beat_i.code;
+      end
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take && beat_count_q[0]) second_code_q <= beat_i.code;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) row_last_q <= 1'b0;
-    else if (row_done) row_last_q <= beat_count_q[1];
-  end
-
-  // A row that has already waited a cycle must go before the next row arrives
+  // Set when the row on offer was already pending in the cycle before
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) row_waited_q <= 1'b0;
-    else row_waited_q <= row_pending_next && row_pending_q && !row_written;
+    else row_waited_q <= |(row_pending_q & row_pending_next);
   end
 
   mln_tag_parity u_tag_parity (
@@ -206,14 +208,14 @@ module mln_icache_fill
 
   always_comb begin
     row_write_o           = '0;
-    row_write_o.valid     = row_pending_q;
+    row_write_o.valid     = |row_pending_q;
     row_write_o.waited    = row_waited_q;
-    row_write_o.row       = {line_set(line_q), half_q ^ row_last_q};
+    row_write_o.row       = {line_set(line_q), half_q ^ write_sel};
     row_write_o.way       = way_q;
-    row_write_o.tag_write = !row_last_q;
-    row_write_o.last      = row_last_q;
+    row_write_o.tag_write = !write_sel;
+    row_write_o.last      = write_sel;
     row_write_o.tag_entry = {tag_parity, line_tag(line_q)};
-    row_write_o.data      = {second_code_q, first_code_q[row_last_q]};
+    row_write_o.data      = {second_code_q[write_sel], first_code_q[write_sel]};
   end
 
   assign busy_o = (state_q == SLOT_FILL);

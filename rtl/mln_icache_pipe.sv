@@ -24,6 +24,7 @@ module mln_icache_pipe
     input  logic                  [CACHE_WAYS-1:0]                  f2_valid_i,
     input  logic                  [CACHE_WAYS-1:0]                  f2_valid_next_i,
     input  logic                  [    PLRU_W-1:0]                  f2_plru_next_i,
+    input  logic                  [CACHE_WAYS-1:0]                  f2_scrub_clear_i,
     output logic                  [     SET_W-1:0]                  f3_set_o,
     input  mln_icache_valid_upd_t                                   last_valid_upd_i,
     input  mln_icache_plru_upd_t                                    last_plru_upd_i,
@@ -57,6 +58,7 @@ module mln_icache_pipe
     output logic                   f2_lookup_o,
     output logic                   f2_fetch_o,
     output logic [ CACHE_WAYS-1:0] f2_match_o,
+    output logic [ CACHE_WAYS-1:0] f2_parity_o,
     output logic                   f3_lookup_o,
     output logic                   f3_fetch_o,
     output logic [TRACK_IDX_W-1:0] f3_idx_o,
@@ -130,6 +132,7 @@ module mln_icache_pipe
   assign f2_lookup_o = (f2_op_q != OP_NONE);
   assign f2_fetch_o  = (f2_op_q == OP_FETCH);
   assign f2_match_o  = f2_match;
+  assign f2_parity_o = f2_parity;
 
   // ==========================================================================
   // F3 syndrome and decision
@@ -141,6 +144,7 @@ module mln_icache_pipe
   logic                             f3_hit_q;
   logic           [      WAY_W-1:0] f3_way_q;
   logic           [ CACHE_WAYS-1:0] f3_parity_q;
+  logic           [ CACHE_WAYS-1:0] f3_scrub_clear_q;
   logic           [ CACHE_WAYS-1:0] f3_valid_q;
   logic           [     PLRU_W-1:0] f3_plru_q;
   logic           [     LINE_W-1:0] f3_next_line_q;
@@ -156,23 +160,25 @@ module mln_icache_pipe
   // arrays. The next line is formed here to keep its carries out of F3.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f3_addr_q      <= '0;
-      f3_idx_q       <= '0;
-      f3_hit_q       <= 1'b0;
-      f3_way_q       <= '0;
-      f3_parity_q    <= '0;
-      f3_valid_q     <= '0;
-      f3_plru_q      <= '0;
-      f3_next_line_q <= '0;
+      f3_addr_q        <= '0;
+      f3_idx_q         <= '0;
+      f3_hit_q         <= 1'b0;
+      f3_way_q         <= '0;
+      f3_parity_q      <= '0;
+      f3_scrub_clear_q <= '0;
+      f3_valid_q       <= '0;
+      f3_plru_q        <= '0;
+      f3_next_line_q   <= '0;
     end else if (f2_op_q != OP_NONE) begin
-      f3_addr_q      <= f2_addr_q;
-      f3_idx_q       <= f2_idx_q;
-      f3_hit_q       <= |f2_match;
-      f3_way_q       <= f2_way;
-      f3_parity_q    <= f2_parity;
-      f3_valid_q     <= f2_valid_next_i;
-      f3_plru_q      <= f2_plru_next_i;
-      f3_next_line_q <= line_next(f2_addr_q[ADDR_W-1:LINE_OFFSET_W]);
+      f3_addr_q        <= f2_addr_q;
+      f3_idx_q         <= f2_idx_q;
+      f3_hit_q         <= |f2_match;
+      f3_way_q         <= f2_way;
+      f3_parity_q      <= f2_parity;
+      f3_scrub_clear_q <= f2_scrub_clear_i;
+      f3_valid_q       <= f2_valid_next_i;
+      f3_plru_q        <= f2_plru_next_i;
+      f3_next_line_q   <= line_next(f2_addr_q[ADDR_W-1:LINE_OFFSET_W]);
     end
   end
 
@@ -197,6 +203,8 @@ module mln_icache_pipe
   );
 
   // Lookup result
+  logic                  f3_hit;
+  logic [CACHE_WAYS-1:0] f3_parity;
   logic [     SET_W-1:0] f3_set;
   logic [    LINE_W-1:0] f3_line;
   logic                  fetch_active;
@@ -230,8 +238,13 @@ module mln_icache_pipe
     end
   end
 
-  assign parity_error   = |f3_parity_q;
-  assign data_error     = f3_hit_q && (f3_single || f3_double);
+  // A way that the scrubber invalidated while the lookup was in F2 is
+  // dropped from the hit and the parity flags. The scrubber reports its
+  // fault, and the lookup misses as if the way had been invalid.
+  assign f3_hit         = f3_hit_q && !f3_scrub_clear_q[f3_way_q];
+  assign f3_parity      = f3_parity_q & ~f3_scrub_clear_q;
+  assign parity_error   = |f3_parity;
+  assign data_error     = f3_hit && (f3_single || f3_double);
   assign device         = line_in_device(f3_line, device_base_i, device_mask_i);
   assign any_idle       = |slot_idle;
   assign both_idle      = &slot_idle;
@@ -307,7 +320,7 @@ module mln_icache_pipe
         valid_upd_o.ways  = '1;
         event_o.valid     = 1'b1;
         event_o.kind      = EVT_TAG_PARITY;
-        event_o.syndrome  = 8'(f3_parity_q);
+        event_o.syndrome  = 8'(f3_parity);
       end else if (data_error) begin
         squash_o          = 1'b1;
         valid_upd_o.valid = 1'b1;
@@ -327,7 +340,7 @@ module mln_icache_pipe
           mark_hint_way_o   = f3_way_q;
           wait_o            = (any_idle || device) ? WAIT_NONE : WAIT_FREE;
         end
-      end else if (f3_hit_q) begin
+      end else if (f3_hit) begin
         deliver_o        = 1'b1;
         plru_upd_o.valid = 1'b1;
         plru_upd_o.bits  = plru_touch(f3_plru, f3_way_q);
@@ -357,7 +370,7 @@ module mln_icache_pipe
     end
 
     // A probed line is filled only when absent, clean and outside the device region
-    if (probe_active && !parity_error && !f3_hit_q && !device && !(|slot_match) && any_idle) begin
+    if (probe_active && !parity_error && !f3_hit && !device && !(|slot_match) && any_idle) begin
       valid_upd_o.valid = 1'b1;
       valid_upd_o.ways  = CACHE_WAYS'(1'b1) << victim;
       plru_upd_o.valid  = 1'b1;
@@ -378,7 +391,7 @@ module mln_icache_pipe
   logic alloc_probe;
   logic line_absent;
 
-  assign line_absent = !f3_hit_q && !device && !(|slot_match) && any_idle;
+  assign line_absent = !f3_hit && !device && !(|slot_match) && any_idle;
   assign alloc_fetch = (f3_op_q == OP_FETCH) && !parity_error &&
       (data_error ? refetch_direct : line_absent);
   assign alloc_probe = (f3_op_q == OP_PROBE) && !parity_error && line_absent;
@@ -391,9 +404,9 @@ module mln_icache_pipe
     alloc_o.slot  = free_slot;
     alloc_o.line  = f3_line;
     alloc_o.half  = f3_addr_q[HALF_OFFSET] && !alloc_probe;
-    alloc_o.way   = f3_hit_q ? f3_way_q : victim;
+    alloc_o.way   = f3_hit ? f3_way_q : victim;
     if (alloc_probe) alloc_o.cls = RD_CLASS_PREFETCH;
-    else if (f3_hit_q || head_refetch_i) alloc_o.cls = RD_CLASS_REFETCH;
+    else if (f3_hit || head_refetch_i) alloc_o.cls = RD_CLASS_REFETCH;
     else alloc_o.cls = RD_CLASS_DEMAND;
   end
 
@@ -403,9 +416,9 @@ module mln_icache_pipe
   assign f3_fetch_o  = (f3_op_q == OP_FETCH);
   assign f3_idx_o    = f3_idx_q;
   assign f3_addr_o   = f3_addr_q;
-  assign f3_hit_o    = f3_hit_q;
+  assign f3_hit_o    = f3_hit;
   assign f3_code_o   = f3_code_q;
-  assign f3_parity_o = f3_parity_q;
+  assign f3_parity_o = f3_parity;
   assign f3_valid_o  = f3_valid;
   assign f3_plru_o   = f3_plru;
 

@@ -22,6 +22,8 @@ package mln_icache_pkg;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
   localparam int unsigned TRACK_PTR_W = TRACK_IDX_W + 1;
+  localparam int unsigned FIND_DEPTH  = 4;
+  localparam int unsigned FIND_CNT_W  = $clog2(FIND_DEPTH + 1);
   // verilog_format: on
 
   // ==========================================================================
@@ -106,6 +108,14 @@ package mln_icache_pkg;
     logic [TAG_ENTRY_W-1:0] tag_entry;
     logic [ROW_BITS-1:0]    data;
   } mln_icache_row_write_t;
+
+  // Scrubber finding whose events are still to be raised
+  typedef struct packed {
+    logic                                   tag;
+    logic [SET_W-1:0]                       set;
+    logic [CACHE_WAYS-1:0]                  ways;
+    logic [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] syndrome;
+  } mln_icache_finding_t;
 
   // R beat for one slot, words already encoded
   typedef struct packed {

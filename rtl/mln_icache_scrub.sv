@@ -9,9 +9,10 @@ module mln_icache_scrub
     input logic clk_i,
     input logic rst_ni,
 
-    // Read taken in F1
+    // Read taken in F1, and a forced read held for the next cycle
     input logic             go_i,
     input logic [SET_W-1:0] set_i,
+    input logic             held_read_i,
 
     // Arrays
     input  logic [CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata_i,
@@ -24,8 +25,10 @@ module mln_icache_scrub
 
     input mln_icache_slot_status_t [FILL_SLOTS-1:0] slot_i,
 
+    output logic                  ready_o,
     output mln_icache_valid_upd_t valid_upd_o,
-    output mln_event_t            event_o
+    output mln_event_t            event_o,
+    output logic                  overflow_o
 );
 
   // ==========================================================================
@@ -126,7 +129,6 @@ module mln_icache_scrub
   logic [CACHE_WAYS-1:0] skip;
   logic [CACHE_WAYS-1:0] tag_flags;
   logic [CACHE_WAYS-1:0] data_flags;
-  logic [     WAY_W-1:0] report_way;
 
   assign f3_set_o = f3_set_q;
 
@@ -144,38 +146,122 @@ module mln_icache_scrub
   assign tag_flags  = f3_parity_q & f3_line_valid_i & ~skip;
   assign data_flags = f3_data_error_q & f3_line_valid_i & ~skip;
 
+  // A tag error drops the whole set, and data errors of the same read go with it
+  mln_icache_finding_t finding;
+  logic                finding_valid;
+
+  always_comb begin
+    finding     = '0;
+    finding.set = f3_set_q;
+    if (|tag_flags) begin
+      finding.tag  = 1'b1;
+      finding.ways = tag_flags;
+    end else begin
+      finding.ways     = data_flags;
+      finding.syndrome = f3_syndrome_q;
+    end
+  end
+
+  assign finding_valid = f3_valid_q && (|finding.ways);
+
+  always_comb begin
+    valid_upd_o       = '0;
+    valid_upd_o.valid = finding_valid;
+    valid_upd_o.set   = f3_set_q;
+    valid_upd_o.ways  = finding.tag ? '1 : finding.ways;
+  end
+
+  // ==========================================================================
+  // Event queue
+  // ==========================================================================
+
+  // Every flagged way of a data finding raises its own event, one per cycle.
+  // A finding goes out directly when nothing older waits, and whatever it
+  // cannot raise in that cycle is queued behind the older ones.
+  mln_icache_finding_t [FIND_DEPTH-1:0] queue_q;
+  mln_icache_finding_t [FIND_DEPTH-1:0] queue_next;
+  logic                [FIND_CNT_W-1:0] count_q;
+  logic                [FIND_CNT_W-1:0] count_next;
+  logic                [FIND_CNT_W-1:0] count_kept;
+  logic                                 queued;
+  mln_icache_finding_t                  head;
+  logic                                 head_valid;
+  logic                [     WAY_W-1:0] head_way;
+  logic                [CACHE_WAYS-1:0] head_rest;
+  logic                                 head_done;
+  logic                                 push;
+
+  assign queued     = (count_q != '0);
+  assign head       = queued ? queue_q[0] : finding;
+  assign head_valid = queued || finding_valid;
+  assign head_rest  = head.ways & ~(CACHE_WAYS'(1'b1) << head_way);
+  assign head_done  = head.tag || (head_rest == '0);
+  assign push       = finding_valid && (queued || !head_done);
+  assign count_kept = (queued && head_done) ? count_q - 1'b1 : count_q;
+
   always_comb begin
     logic found;
-    report_way = '0;
-    found      = 1'b0;
+    head_way = '0;
+    found    = 1'b0;
     for (int unsigned w = 0; w < CACHE_WAYS; w++) begin
-      if (data_flags[w] && !found) begin
-        report_way = WAY_W'(w);
-        found      = 1'b1;
+      if (head.ways[w] && !found) begin
+        head_way = WAY_W'(w);
+        found    = 1'b1;
       end
     end
   end
 
   always_comb begin
-    valid_upd_o     = '0;
-    valid_upd_o.set = f3_set_q;
-    event_o         = '0;
-    event_o.set     = f3_set_q;
+    event_o       = '0;
+    event_o.valid = head_valid;
+    event_o.set   = head.set;
+    if (head.tag) begin
+      event_o.kind     = EVT_SCRUB_TAG;
+      event_o.syndrome = 8'(head.ways);
+    end else begin
+      event_o.kind     = EVT_SCRUB_DATA;
+      event_o.syndrome = head.syndrome[head_way];
+      event_o.way      = head_way;
+    end
+    if (!head_valid) event_o = '0;
+  end
 
-    if (f3_valid_q && (|tag_flags)) begin
-      valid_upd_o.valid = 1'b1;
-      valid_upd_o.ways  = '1;
-      event_o.valid     = 1'b1;
-      event_o.kind      = EVT_SCRUB_TAG;
-      event_o.syndrome  = 8'(tag_flags);
-    end else if (f3_valid_q && (|data_flags)) begin
-      valid_upd_o.valid = 1'b1;
-      valid_upd_o.ways  = data_flags;
-      event_o.valid     = 1'b1;
-      event_o.kind      = EVT_SCRUB_DATA;
-      event_o.syndrome  = f3_syndrome_q[report_way];
-      event_o.way       = report_way;
+  always_comb begin
+    queue_next = queue_q;
+    count_next = count_kept;
+    if (queued && head_done) begin
+      for (int unsigned i = 0; i + 1 < FIND_DEPTH; i++) begin
+        queue_next[i] = queue_q[i+1];
+      end
+      queue_next[FIND_DEPTH-1] = '0;
+    end else if (queued) begin
+      queue_next[0].ways = head_rest;
+    end
+    if (push && count_kept < FIND_CNT_W'(FIND_DEPTH)) begin
+      queue_next[count_kept] = finding;
+      if (!queued) queue_next[count_kept].ways = head_rest;
+      count_next = count_kept + 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q <= '0;
+      count_q <= '0;
+    end else begin
+      queue_q <= queue_next;
+      count_q <= count_next;
+    end
+  end
+
+  // Each read in flight or held may add one finding, so a read is taken only
+  // while the queue has room for it and for every read ahead of it
+  logic [FIND_CNT_W:0] claimed;
+
+  assign claimed = (FIND_CNT_W + 1)'(count_q) + (FIND_CNT_W + 1)'(held_read_i) +
+      (FIND_CNT_W + 1)'(f2_valid_q) + (FIND_CNT_W + 1)'(f3_valid_q);
+
+  assign ready_o = claimed < (FIND_CNT_W + 1)'(FIND_DEPTH);
+  assign overflow_o = push && (count_kept == FIND_CNT_W'(FIND_DEPTH));
 
 endmodule

@@ -11,4 +11,5 @@ rtl/mln_icache_pipe.sv
 rtl/mln_icache_scrub.sv
 rtl/mln_icache.sv
 rtl/mln_icache_checker.sv
+dv/secded/mln_ecc_ref_pkg.sv
 dv/icache_smoke/tb_icache_smoke.sv

@@ -7,6 +7,7 @@
 module tb_icache_smoke;
 
   import mln_pkg::*;
+  import mln_ecc_ref_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -225,8 +226,9 @@ module tb_icache_smoke;
     return addr[ADDR_W-1:6] == error_line[ADDR_W-1:6];
   endfunction
 
-  logic fetch_accepted;
-  int   stall_cycles;
+  logic       fetch_accepted;
+  int         stall_cycles;
+  mln_event_t scrub_seen     [$];
 
   initial stall_cycles = 0;
 
@@ -268,6 +270,7 @@ module tb_icache_smoke;
     if (fetch_event.valid) events_by_kind[fetch_event.kind]++;
     if (fill_event.valid) events_by_kind[fill_event.kind]++;
     if (scrub_event.valid) events_by_kind[scrub_event.kind]++;
+    if (scrub_event.valid) scrub_seen.push_back(scrub_event);
     tokens += int'(token_take[0]) + int'(token_take[1]);
   end
 
@@ -392,6 +395,19 @@ module tb_icache_smoke;
       default: $fatal(1, "flip_tag: line of %h not cached", addr);
     endcase
   endtask
+
+  // Stored codeword of the word at addr in one way
+  function automatic logic [ECC_CODE_W-1:0] stored_code(input int way,
+                                                        input logic [ADDR_W-1:0] addr);
+    logic [ROW_BITS-1:0] row;
+    case (way)
+      0: row = u_icache.g_way[0].u_data_ram.backdoor_read(int'(row_of(addr)));
+      1: row = u_icache.g_way[1].u_data_ram.backdoor_read(int'(row_of(addr)));
+      2: row = u_icache.g_way[2].u_data_ram.backdoor_read(int'(row_of(addr)));
+      default: row = u_icache.g_way[3].u_data_ram.backdoor_read(int'(row_of(addr)));
+    endcase
+    return row[int'(addr[4:3])*ECC_CODE_W+:ECC_CODE_W];
+  endfunction
 
   task automatic expect_count(input string what, input int seen, input int expected);
     if (seen != expected) fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
@@ -597,6 +613,59 @@ module tb_icache_smoke;
                  events_by_kind[EVT_DATA_SINGLE] - events_before[EVT_DATA_SINGLE]
                  + events_by_kind[EVT_TAG_PARITY] - events_before[EVT_TAG_PARITY],
                  0);
+
+    // Bad words in three ways of one row, one forced scrubber read: one event
+    // per way, each with the syndrome of the reference code
+    $display("scrub findings in three ways");
+    begin
+      logic       [CACHE_WAYS-1:0]                  bad_ways;
+      logic       [CACHE_WAYS-1:0]                  reported;
+      logic       [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] syndrome;
+      logic       [    ADDR_W-1:0]                  lines    [$];
+      int                                           way;
+      mln_event_t                                   seen;
+
+      for (int t = 0; t < 3; t++) lines.push_back(40'h00_0008_0040 + ADDR_W'(t * WAY_STRIDE));
+      fetch_run(lines);
+      drain();
+      events_before = events_by_kind;
+      tokens_before = tokens;
+      bad_ways      = '0;
+      reported      = '0;
+      syndrome      = '0;
+      foreach (lines[t]) begin
+        way = find_way(lines[t] + 8);
+        if (way < 0) $fatal(1, "line %h not cached", lines[t]);
+        flip_data(lines[t] + 8, 7 + 23 * t);
+        bad_ways[way] = 1'b1;
+        syndrome[way] = ref_syndrome(stored_code(way, lines[t] + 8));
+      end
+      scrub_seen.delete();
+      scrub_read(row_of(lines[0]), 1'b1);
+      repeat (8) @(posedge clk);
+      expect_count("EVT_SCRUB_DATA", events_by_kind[EVT_SCRUB_DATA] - events_before[EVT_SCRUB_DATA],
+                   3);
+      foreach (scrub_seen[i]) begin
+        seen = scrub_seen[i];
+        if (seen.kind != EVT_SCRUB_DATA || seen.set != set_of(lines[0])) begin
+          fail($sformatf("scrub event %s for set %0d", seen.kind.name(), seen.set));
+        end else if (!bad_ways[seen.way] || reported[seen.way]) begin
+          fail($sformatf("EVT_SCRUB_DATA for way %0d, bad ways %b", seen.way, bad_ways));
+        end else if (seen.syndrome != syndrome[seen.way]) begin
+          fail($sformatf(
+               "way %0d syndrome %h, expected %h", seen.way, seen.syndrome, syndrome[seen.way]));
+        end
+        reported[seen.way] = 1'b1;
+      end
+      foreach (lines[t]) begin
+        expect_count($sformatf("line %h valid", lines[t]), int'(find_way(lines[t]) >= 0), 0);
+      end
+      fetch_run(lines);
+      drain();
+      expect_count("tokens", tokens - tokens_before, 0);
+      expect_count("fetch events", events_by_kind[EVT_DATA_SINGLE] - events_before[EVT_DATA_SINGLE],
+                   0);
+    end
 
     // Fence with a granted fill, then a pair clear
     $display("fence");

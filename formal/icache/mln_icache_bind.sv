@@ -26,7 +26,8 @@ module mln_icache_bind;
       .plru_q             (plru_q),
       .valid_upd_q        (valid_upd_q),
       .plru_upd_q         (plru_upd_q),
-      .fill_valid_upd     (fill_valid_upd)
+      .fill_valid_upd     (fill_valid_upd),
+      .scrub_overflow     (scrub_overflow)
   );
 
 endmodule

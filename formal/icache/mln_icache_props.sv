@@ -27,7 +27,8 @@ module mln_icache_props
     input logic                  [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                   valid_upd_q,
     input mln_icache_plru_upd_t                                    plru_upd_q,
-    input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd
+    input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd,
+    input logic                                                    scrub_overflow
 );
 
   logic                   kill;
@@ -100,6 +101,10 @@ module mln_icache_props
     assert property (@(posedge clk_i)
       !rst_ni || !line_done_q || (line_set_valid & line_way_q) == line_way_q);
   end
+
+  // Every finding of a scrubber read has room in the event queue
+  a_scrub_events_kept :
+  assert property (@(posedge clk_i) !(rst_ni && scrub_overflow));
 
   // ==========================================================================
   // Induction helpers
