@@ -399,8 +399,10 @@ is taken. When the line lies in the device region, the fetch is answered as in
 section 4.6.
 
 The next-line probe of section 4.2 also reads the tags. A probe that finds a
-parity error is dropped without an event and leaves the set valid. The next
-fetch that reads the set finds the error and handles it as above.
+parity error in a valid way clears the valid bits of all four ways of the set
+and raises ``EVT_TAG_PARITY`` with the probed line address. The prefetch is
+dropped, and no refetch or token follows, because no fetch waits for that
+line.
 
 Invalid ways are not checked, because their tags are not used and are
 rewritten by the next fill of the way. After a reset the tag arrays hold
@@ -977,9 +979,9 @@ Code  Type                    Source  Syndrome              Way   Set   Address
 9     ``EVT_REPLAY_DIVERGE``  2                                         new load address
 10    ``EVT_TOKEN_FENCE``     3
 11    ``EVT_HELD``            3
-12    ``EVT_SCRUB_TAG``       4       [3:0] ways with bad         yes
+12    ``EVT_SCRUB_TAG``       4       [3:0] ways with bad         yes   row address (2)
                                       parity
-13    ``EVT_SCRUB_DATA``      4       SECDED syndrome       yes   yes
+13    ``EVT_SCRUB_DATA``      4       SECDED syndrome       yes   yes   half-line address (3)
 14    ``EVT_GOLDEN_SINGLE``   3, 4    SECDED syndrome             (1)
 15    ``EVT_GOLDEN_DOUBLE``   3, 4    SECDED syndrome             (1)
 ====  ======================  ======  ====================  ====  ====  ===========================
@@ -987,6 +989,12 @@ Code  Type                    Source  Syndrome              Way   Set   Address
 (1) The set field holds the golden word's restore target (0 to 80). Golden
 errors found during a restore come from source 3, and those found by the
 scrubber from source 4.
+
+(2) Bits [12:5] hold the row index (set and half line), every other bit is
+zero, because the tags of the set cannot be trusted.
+
+(3) The tag bits hold the way's tag as read, bits [12:5] the row index and
+bits [4:0] zero.
 
 10.2  Records and counters
 --------------------------
@@ -1184,7 +1192,7 @@ a fetch and a line still filling                  the fetch that started the fil
 a fetch and a failed fill of its line             see section 4.5
 a demand fetch and a prefetch of its line         see section 4.2
 a data error and a fill slot claiming the way     no refetch at once, see section 4.4
-a next-line probe and a tag parity error          the probe is dropped, see section 4.3
+a next-line probe and a tag parity error          set invalidated, probe dropped, see 4.3
 tag parity error in one way while another hits    the hit is discarded, the set invalidated, the fetch refetched
 two misses to one line                            one fill, the second fetch waits for it
 store and fetch on one address                    no coherence, the fetch can return the old word until the line
