@@ -647,7 +647,7 @@ module mln_icache
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .go_i           (scrub_go),
-      .set_i          (array_set),
+      .row_i          (array_row),
       .held_read_i    (scrub_held_q),
       .tag_rdata_i    (tag_rdata),
       .data_rdata_i   (data_rdata),

@@ -54,7 +54,9 @@ module mln_icache_checker
     input mln_scrub_req_t                                            scrub_icache_req_i,
     input logic                                                      icache_scrub_ack_o,
     input logic                                                      scrub_ready,
-    input logic                                                      scrub_overflow
+    input logic                                                      scrub_overflow,
+    input mln_event_t                                                icache_fcu_fetch_event_o,
+    input logic                    [            1:0]                 icache_arb_token_take_o
 );
 
   logic kill;
@@ -197,8 +199,12 @@ module mln_icache_checker
     pipe_f3_lookup |-> (pipe_f3_valid == f3_valid_seen) && (pipe_f3_plru == f3_plru_seen))
   else $error("F3 valid or PLRU bits differ from set %0d", $sampled(pipe_f3_set));
 
-  // Set invalidation after a tag parity error, except a way a fill finishes
+  // Set invalidation after a tag parity error of a fetch or a probe, except
+  // a way a fill finishes
   logic                  parity_q;
+  logic                  probe_parity_q;
+  logic [    ADDR_W-1:0] parity_addr_q;
+  logic [CACHE_WAYS-1:0] parity_ways_q;
   logic [     SET_W-1:0] parity_set_q;
   logic [CACHE_WAYS-1:0] parity_keep_q;
   logic [CACHE_WAYS-1:0] parity_keep;
@@ -215,13 +221,19 @@ module mln_icache_checker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parity_q      <= 1'b0;
-      parity_set_q  <= '0;
-      parity_keep_q <= '0;
+      parity_q       <= 1'b0;
+      probe_parity_q <= 1'b0;
+      parity_set_q   <= '0;
+      parity_addr_q  <= '0;
+      parity_ways_q  <= '0;
+      parity_keep_q  <= '0;
     end else begin
-      parity_q      <= pipe_f3_fetch && !kill && (|pipe_f3_parity);
-      parity_set_q  <= pipe_f3_set;
-      parity_keep_q <= parity_keep;
+      parity_q       <= pipe_f3_lookup && !kill && (|pipe_f3_parity);
+      probe_parity_q <= pipe_f3_lookup && !pipe_f3_fetch && !kill && (|pipe_f3_parity);
+      parity_set_q   <= pipe_f3_set;
+      parity_addr_q  <= pipe_f3_addr;
+      parity_ways_q  <= pipe_f3_parity;
+      parity_keep_q  <= parity_keep;
     end
   end
 
@@ -231,6 +243,17 @@ module mln_icache_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     parity_q |-> (parity_set_valid & ~parity_keep_q) == '0)
   else $error("set %0d still valid after a tag parity error", parity_set_q);
+
+  // Probe parity event
+  a_probe_parity_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_parity_q |-> icache_fcu_fetch_event_o.valid
+        && icache_fcu_fetch_event_o.kind == EVT_TAG_PARITY
+        && icache_fcu_fetch_event_o.syndrome == 8'(parity_ways_q)
+        && icache_fcu_fetch_event_o.set == parity_set_q
+        && icache_fcu_fetch_event_o.addr == parity_addr_q
+        && !icache_arb_token_take_o[0])
+  else $error("probe of %h with bad parity: no event or a token", parity_addr_q);
 
   // ==========================================================================
   // Fill slots
@@ -350,51 +373,53 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind mln_icache mln_icache_checker u_icache_checker (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .ctrl_icache_run_i  (ctrl_icache_run_i),
-    .ctrl_icache_block_i(ctrl_icache_block_i),
-    .ctrl_icache_flush_i(ctrl_icache_flush_i),
-    .ctrl_icache_clear_i(ctrl_icache_clear_i),
-    .icache_ctrl_busy_o (icache_ctrl_busy_o),
-    .cfg_i              (cfg_i),
-    .core_icache_req_i  (core_icache_req_i),
-    .icache_core_ready_o(icache_core_ready_o),
-    .icache_core_rsp_o  (icache_core_rsp_o),
-    .icache_arb_rd_req_o(icache_arb_rd_req_o),
-    .arb_icache_grant_i (arb_icache_grant_i),
-    .axi_icache_rd_rsp_i(axi_icache_rd_rsp_i),
-    .pipe_f2_lookup     (pipe_f2_lookup),
-    .pipe_f2_fetch      (pipe_f2_fetch),
-    .pipe_f2_match      (pipe_f2_match),
-    .pipe_f2_parity     (pipe_f2_parity),
-    .pipe_f3_lookup     (pipe_f3_lookup),
-    .pipe_f3_fetch      (pipe_f3_fetch),
-    .pipe_f3_idx        (pipe_f3_idx),
-    .pipe_f3_addr       (pipe_f3_addr),
-    .pipe_f3_set        (pipe_f3_set),
-    .pipe_f3_hit        (pipe_f3_hit),
-    .pipe_f3_code       (pipe_f3_code),
-    .pipe_f3_parity     (pipe_f3_parity),
-    .pipe_f3_valid      (pipe_f3_valid),
-    .pipe_f3_plru       (pipe_f3_plru),
-    .pipe_deliver       (pipe_deliver),
-    .fwd_valid          (fwd_valid),
-    .replay_head_idx    (replay_head_idx),
-    .replay_head_entry  (replay_head_entry),
-    .replay_count       (replay_count),
-    .replay_issued      (replay_issued),
-    .replay_wait        (replay_wait),
-    .slot_status        (slot_status),
-    .slot_write_go      (slot_write_go),
-    .slot_row_write     (slot_row_write),
-    .fill_valid_upd     (fill_valid_upd),
-    .valid_q            (valid_q),
-    .plru_q             (plru_q),
-    .valid_upd_q        (valid_upd_q),
-    .plru_upd_q         (plru_upd_q),
-    .scrub_icache_req_i (scrub_icache_req_i),
-    .icache_scrub_ack_o (icache_scrub_ack_o),
-    .scrub_ready        (scrub_ready),
-    .scrub_overflow     (scrub_overflow)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .ctrl_icache_run_i       (ctrl_icache_run_i),
+    .ctrl_icache_block_i     (ctrl_icache_block_i),
+    .ctrl_icache_flush_i     (ctrl_icache_flush_i),
+    .ctrl_icache_clear_i     (ctrl_icache_clear_i),
+    .icache_ctrl_busy_o      (icache_ctrl_busy_o),
+    .cfg_i                   (cfg_i),
+    .core_icache_req_i       (core_icache_req_i),
+    .icache_core_ready_o     (icache_core_ready_o),
+    .icache_core_rsp_o       (icache_core_rsp_o),
+    .icache_arb_rd_req_o     (icache_arb_rd_req_o),
+    .arb_icache_grant_i      (arb_icache_grant_i),
+    .axi_icache_rd_rsp_i     (axi_icache_rd_rsp_i),
+    .pipe_f2_lookup          (pipe_f2_lookup),
+    .pipe_f2_fetch           (pipe_f2_fetch),
+    .pipe_f2_match           (pipe_f2_match),
+    .pipe_f2_parity          (pipe_f2_parity),
+    .pipe_f3_lookup          (pipe_f3_lookup),
+    .pipe_f3_fetch           (pipe_f3_fetch),
+    .pipe_f3_idx             (pipe_f3_idx),
+    .pipe_f3_addr            (pipe_f3_addr),
+    .pipe_f3_set             (pipe_f3_set),
+    .pipe_f3_hit             (pipe_f3_hit),
+    .pipe_f3_code            (pipe_f3_code),
+    .pipe_f3_parity          (pipe_f3_parity),
+    .pipe_f3_valid           (pipe_f3_valid),
+    .pipe_f3_plru            (pipe_f3_plru),
+    .pipe_deliver            (pipe_deliver),
+    .fwd_valid               (fwd_valid),
+    .replay_head_idx         (replay_head_idx),
+    .replay_head_entry       (replay_head_entry),
+    .replay_count            (replay_count),
+    .replay_issued           (replay_issued),
+    .replay_wait             (replay_wait),
+    .slot_status             (slot_status),
+    .slot_write_go           (slot_write_go),
+    .slot_row_write          (slot_row_write),
+    .fill_valid_upd          (fill_valid_upd),
+    .valid_q                 (valid_q),
+    .plru_q                  (plru_q),
+    .valid_upd_q             (valid_upd_q),
+    .plru_upd_q              (plru_upd_q),
+    .scrub_icache_req_i      (scrub_icache_req_i),
+    .icache_scrub_ack_o      (icache_scrub_ack_o),
+    .scrub_ready             (scrub_ready),
+    .scrub_overflow          (scrub_overflow),
+    .icache_fcu_fetch_event_o(icache_fcu_fetch_event_o),
+    .icache_arb_token_take_o (icache_arb_token_take_o)
 );

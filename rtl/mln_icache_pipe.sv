@@ -77,6 +77,8 @@ module mln_icache_pipe
   mln_icache_op_e                   f2_op_q;
   logic           [     ADDR_W-1:0] f2_addr_q;
   logic           [TRACK_IDX_W-1:0] f2_idx_q;
+  logic           [      SET_W-1:0] f3_set;
+  logic                             probe_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) f2_op_q <= OP_NONE;
@@ -107,6 +109,16 @@ module mln_icache_pipe
 
   assign f2_word_sel = f2_addr_q[WORD_OFFSET+:WORD_SEL_W];
 
+  // A probe that finds bad parity in F3 drops its set in this cycle, but the
+  // registered valid update lands one cycle later. A lookup of the same set
+  // in F2 is masked here, so it neither hits a way being dropped nor reports
+  // the same fault again.
+  logic                  f2_probe_drop;
+  logic [CACHE_WAYS-1:0] f2_valid;
+
+  assign f2_probe_drop = probe_drop && (f3_set == f2_set_o);
+  assign f2_valid      = f2_valid_i & ~{CACHE_WAYS{f2_probe_drop}};
+
   for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_compare
     logic tag_parity;
 
@@ -115,8 +127,8 @@ module mln_icache_pipe
         .parity_o(tag_parity)
     );
 
-    assign f2_parity[w] = f2_valid_i[w] && (tag_parity ^ tag_rdata_i[w][TAG_W]);
-    assign f2_match[w]  = f2_valid_i[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
+    assign f2_parity[w] = f2_valid[w] && (tag_parity ^ tag_rdata_i[w][TAG_W]);
+    assign f2_match[w]  = f2_valid[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
     assign f2_word[w]   = data_rdata_i[w][ECC_CODE_W*32'(f2_word_sel)+:ECC_CODE_W];
   end
 
@@ -205,7 +217,6 @@ module mln_icache_pipe
   // Lookup result
   logic                  f3_hit;
   logic [CACHE_WAYS-1:0] f3_parity;
-  logic [     SET_W-1:0] f3_set;
   logic [    LINE_W-1:0] f3_line;
   logic                  fetch_active;
   logic                  probe_active;
@@ -244,6 +255,7 @@ module mln_icache_pipe
   assign f3_hit         = f3_hit_q && !f3_scrub_clear_q[f3_way_q];
   assign f3_parity      = f3_parity_q & ~f3_scrub_clear_q;
   assign parity_error   = |f3_parity;
+  assign probe_drop     = (f3_op_q == OP_PROBE) && parity_error;
   assign data_error     = f3_hit && (f3_single || f3_double);
   assign device         = line_in_device(f3_line, device_base_i, device_mask_i);
   assign any_idle       = |slot_idle;
@@ -367,6 +379,15 @@ module mln_icache_pipe
         squash_o = 1'b1;
         wait_o   = WAIT_FREE;
       end
+    end
+
+    // Probe with bad parity drops the set, without refetch or token
+    if (probe_active && parity_error) begin
+      valid_upd_o.valid = 1'b1;
+      valid_upd_o.ways  = '1;
+      event_o.valid     = 1'b1;
+      event_o.kind      = EVT_TAG_PARITY;
+      event_o.syndrome  = 8'(f3_parity);
     end
 
     // A probed line is filled only when absent, clean and outside the device region

@@ -112,9 +112,10 @@ package mln_icache_pkg;
   // Scrubber finding whose events are still to be raised
   typedef struct packed {
     logic                                   tag;
-    logic [SET_W-1:0]                       set;
+    logic [ROW_IDX_W-1:0]                   row;
     logic [CACHE_WAYS-1:0]                  ways;
     logic [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] syndrome;
+    logic [CACHE_WAYS-1:0][TAG_W-1:0]       tags;
   } mln_icache_finding_t;
 
   // R beat for one slot, words already encoded

@@ -10,9 +10,9 @@ module mln_icache_scrub
     input logic rst_ni,
 
     // Read taken in F1, and a forced read held for the next cycle
-    input logic             go_i,
-    input logic [SET_W-1:0] set_i,
-    input logic             held_read_i,
+    input logic                 go_i,
+    input logic [ROW_IDX_W-1:0] row_i,
+    input logic                 held_read_i,
 
     // Arrays
     input  logic [CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata_i,
@@ -35,20 +35,20 @@ module mln_icache_scrub
   // F2 parity and syndromes of every way
   // ==========================================================================
 
-  logic             f2_valid_q;
-  logic [SET_W-1:0] f2_set_q;
+  logic                 f2_valid_q;
+  logic [ROW_IDX_W-1:0] f2_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q <= 1'b0;
-      f2_set_q   <= '0;
+      f2_row_q   <= '0;
     end else begin
       f2_valid_q <= go_i;
-      if (go_i) f2_set_q <= set_i;
+      if (go_i) f2_row_q <= row_i;
     end
   end
 
-  assign f2_set_o = f2_set_q;
+  assign f2_set_o = f2_row_q[ROW_IDX_W-1:1];
 
   logic [CACHE_WAYS-1:0]                  f2_parity;
   logic [CACHE_WAYS-1:0]                  f2_data_error;
@@ -97,23 +97,25 @@ module mln_icache_scrub
   // ==========================================================================
 
   logic                                   f3_valid_q;
-  logic [     SET_W-1:0]                  f3_set_q;
+  logic [ ROW_IDX_W-1:0]                  f3_row_q;
+  logic [     SET_W-1:0]                  f3_set;
   logic [CACHE_WAYS-1:0]                  f3_parity_q;
   logic [CACHE_WAYS-1:0]                  f3_data_error_q;
   logic [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] f3_syndrome_q;
+  logic [CACHE_WAYS-1:0][      TAG_W-1:0] f3_tags_q;
   logic [CACHE_WAYS-1:0]                  f3_touch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f3_valid_q      <= 1'b0;
-      f3_set_q        <= '0;
+      f3_row_q        <= '0;
       f3_parity_q     <= '0;
       f3_data_error_q <= '0;
       f3_touch_q      <= '0;
     end else begin
       f3_valid_q <= f2_valid_q;
       if (f2_valid_q) begin
-        f3_set_q        <= f2_set_q;
+        f3_row_q        <= f2_row_q;
         f3_parity_q     <= f2_parity;
         f3_data_error_q <= f2_data_error;
         f3_touch_q      <= f2_touch_i;
@@ -121,21 +123,27 @@ module mln_icache_scrub
     end
   end
 
+  // Tags as read, for the address of data findings
   always_ff @(posedge clk_i) begin
-    if (f2_valid_q) f3_syndrome_q <= f2_syndrome;
+    if (f2_valid_q) begin
+      f3_syndrome_q <= f2_syndrome;
+      for (int unsigned w = 0; w < CACHE_WAYS; w++) f3_tags_q[w] <= tag_rdata_i[w][TAG_W-1:0];
+    end
   end
+
+  assign f3_set = f3_row_q[ROW_IDX_W-1:1];
 
   logic [CACHE_WAYS-1:0] held;
   logic [CACHE_WAYS-1:0] skip;
   logic [CACHE_WAYS-1:0] tag_flags;
   logic [CACHE_WAYS-1:0] data_flags;
 
-  assign f3_set_o = f3_set_q;
+  assign f3_set_o = f3_set;
 
   always_comb begin
     held = '0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      if (slot_i[s].state != SLOT_IDLE && line_set(slot_i[s].line) == f3_set_q) begin
+      if (slot_i[s].state != SLOT_IDLE && line_set(slot_i[s].line) == f3_set) begin
         held[slot_i[s].way] = 1'b1;
       end
     end
@@ -152,13 +160,14 @@ module mln_icache_scrub
 
   always_comb begin
     finding     = '0;
-    finding.set = f3_set_q;
+    finding.row = f3_row_q;
     if (|tag_flags) begin
       finding.tag  = 1'b1;
       finding.ways = tag_flags;
     end else begin
       finding.ways     = data_flags;
       finding.syndrome = f3_syndrome_q;
+      finding.tags     = f3_tags_q;
     end
   end
 
@@ -167,7 +176,7 @@ module mln_icache_scrub
   always_comb begin
     valid_upd_o       = '0;
     valid_upd_o.valid = finding_valid;
-    valid_upd_o.set   = f3_set_q;
+    valid_upd_o.set   = f3_set;
     valid_upd_o.ways  = finding.tag ? '1 : finding.ways;
   end
 
@@ -214,14 +223,17 @@ module mln_icache_scrub
   always_comb begin
     event_o       = '0;
     event_o.valid = head_valid;
-    event_o.set   = head.set;
+    event_o.set   = head.row[ROW_IDX_W-1:1];
     if (head.tag) begin
+      // The tags of the set cannot be trusted, so only the row is given
       event_o.kind     = EVT_SCRUB_TAG;
       event_o.syndrome = 8'(head.ways);
+      event_o.addr     = {{TAG_W{1'b0}}, head.row, {HALF_OFFSET{1'b0}}};
     end else begin
       event_o.kind     = EVT_SCRUB_DATA;
       event_o.syndrome = head.syndrome[head_way];
       event_o.way      = head_way;
+      event_o.addr     = {head.tags[head_way], head.row, {HALF_OFFSET{1'b0}}};
     end
     if (!head_valid) event_o = '0;
   end

@@ -229,6 +229,7 @@ module tb_icache_smoke;
   logic       fetch_accepted;
   int         stall_cycles;
   mln_event_t scrub_seen     [$];
+  mln_event_t fetch_seen     [$];
 
   initial stall_cycles = 0;
 
@@ -268,6 +269,7 @@ module tb_icache_smoke;
       expect_cycle.push_back(cycle);
     end
     if (fetch_event.valid) events_by_kind[fetch_event.kind]++;
+    if (fetch_event.valid) fetch_seen.push_back(fetch_event);
     if (fill_event.valid) events_by_kind[fill_event.kind]++;
     if (scrub_event.valid) events_by_kind[scrub_event.kind]++;
     if (scrub_event.valid) scrub_seen.push_back(scrub_event);
@@ -552,6 +554,75 @@ module tb_icache_smoke;
                  1);
     expect_count("tokens", tokens - tokens_before, 1);
 
+    // Tag parity found by the next-line probe: the set is dropped, the event
+    // names the probed line, and neither a prefetch nor a token follows
+    $display("tag parity on the next-line probe");
+    begin
+      logic [ADDR_W-1:0] probed;
+      logic [ADDR_W-1:0] bad_line;
+      int                bad_way;
+      int                prefetch_before;
+
+      probed   = 40'h00_0009_0040;
+      bad_line = probed + ADDR_W'(WAY_STRIDE);
+      addrs.delete();
+      addrs.push_back(bad_line);
+      addrs.push_back(bad_line + ADDR_W'(WAY_STRIDE));
+      fetch_run(addrs);
+      drain();
+      bad_way = find_way(bad_line);
+      if (bad_way < 0 || find_way(bad_line + ADDR_W'(WAY_STRIDE)) < 0) begin
+        $fatal(1, "lines of set %0d not cached", set_of(probed));
+      end
+      flip_tag(bad_line, 17);
+      events_before   = events_by_kind;
+      tokens_before   = tokens;
+      reads_before    = reads_total;
+      prefetch_before = reads_by_class[RD_CLASS_PREFETCH];
+      fetch_seen.delete();
+      addrs.delete();
+      addrs.push_back(probed - 40'h40);
+      fetch_run(addrs);
+      drain();
+      expect_count("EVT_TAG_PARITY", events_by_kind[EVT_TAG_PARITY] - events_before[EVT_TAG_PARITY],
+                   1);
+      foreach (fetch_seen[i]) begin
+        if (fetch_seen[i].kind != EVT_TAG_PARITY) begin
+          fail($sformatf("fetch event %s", fetch_seen[i].kind.name()));
+        end else if (fetch_seen[i].addr != probed || fetch_seen[i].set != set_of(
+                probed
+            ) || fetch_seen[i].way != '0 || fetch_seen[i].syndrome != 8'(1 << bad_way)) begin
+          fail($sformatf(
+               "EVT_TAG_PARITY addr %h set %0d syndrome %b, expected %h %0d %b",
+               fetch_seen[i].addr,
+               fetch_seen[i].set,
+               fetch_seen[i].syndrome,
+               probed,
+               set_of(
+                   probed
+               ),
+               8'(1 << bad_way)
+               ));
+        end
+      end
+      expect_count("tokens", tokens - tokens_before, 0);
+      expect_count("reads", reads_total - reads_before, 1);
+      expect_count("prefetch reads", reads_by_class[RD_CLASS_PREFETCH] - prefetch_before, 0);
+      expect_count("valid ways of the probed set", $countones(u_icache.valid_q[set_of(probed)]), 0);
+
+      // The dropped lines come back through ordinary misses
+      events_before = events_by_kind;
+      tokens_before = tokens;
+      addrs.delete();
+      addrs.push_back(bad_line + 8);
+      addrs.push_back(bad_line + ADDR_W'(WAY_STRIDE));
+      fetch_run(addrs);
+      drain();
+      expect_count("EVT_TAG_PARITY after refill",
+                   events_by_kind[EVT_TAG_PARITY] - events_before[EVT_TAG_PARITY], 0);
+      expect_count("tokens", tokens - tokens_before, 0);
+    end
+
     // Device region: error, event, no read
     $display("device region");
     events_before = events_by_kind;
@@ -595,6 +666,7 @@ module tb_icache_smoke;
     events_before = events_by_kind;
     tokens_before = tokens;
     reads_before  = reads_total;
+    scrub_seen.delete();
     flip_data(40'h00_0007_0008, 40);
     scrub_read(row_of(40'h00_0007_0008), 1'b0);
     flip_tag(40'h00_0007_2000, 3);
@@ -602,6 +674,16 @@ module tb_icache_smoke;
     expect_count("EVT_SCRUB_DATA", events_by_kind[EVT_SCRUB_DATA] - events_before[EVT_SCRUB_DATA],
                  1);
     expect_count("EVT_SCRUB_TAG", events_by_kind[EVT_SCRUB_TAG] - events_before[EVT_SCRUB_TAG], 1);
+    foreach (scrub_seen[i]) begin
+      logic [ADDR_W-1:0] expected;
+      if (scrub_seen[i].kind == EVT_SCRUB_DATA) expected = 40'h00_0007_0000;
+      else expected = ADDR_W'({row_of(40'h00_0007_2020), 5'b0});
+      if (scrub_seen[i].addr != expected) begin
+        fail($sformatf(
+             "%s address %h, expected %h", scrub_seen[i].kind.name(), scrub_seen[i].addr, expected
+             ));
+      end
+    end
     expect_count("line 0x70000 valid", int'(find_way(40'h00_0007_0000) >= 0), 0);
     expect_count("line 0x72000 valid", int'(find_way(40'h00_0007_2000) >= 0), 0);
     addrs.delete();
@@ -621,7 +703,8 @@ module tb_icache_smoke;
       logic       [CACHE_WAYS-1:0]                  bad_ways;
       logic       [CACHE_WAYS-1:0]                  reported;
       logic       [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] syndrome;
-      logic       [    ADDR_W-1:0]                  lines    [$];
+      logic       [CACHE_WAYS-1:0][     ADDR_W-1:0] line_of_way;
+      logic       [    ADDR_W-1:0]                  lines       [$];
       int                                           way;
       mln_event_t                                   seen;
 
@@ -637,8 +720,9 @@ module tb_icache_smoke;
         way = find_way(lines[t] + 8);
         if (way < 0) $fatal(1, "line %h not cached", lines[t]);
         flip_data(lines[t] + 8, 7 + 23 * t);
-        bad_ways[way] = 1'b1;
-        syndrome[way] = ref_syndrome(stored_code(way, lines[t] + 8));
+        bad_ways[way]    = 1'b1;
+        syndrome[way]    = ref_syndrome(stored_code(way, lines[t] + 8));
+        line_of_way[way] = {lines[t][ADDR_W-1:5], 5'b0};
       end
       scrub_seen.delete();
       scrub_read(row_of(lines[0]), 1'b1);
@@ -654,6 +738,9 @@ module tb_icache_smoke;
         end else if (seen.syndrome != syndrome[seen.way]) begin
           fail($sformatf(
                "way %0d syndrome %h, expected %h", seen.way, seen.syndrome, syndrome[seen.way]));
+        end else if (seen.addr != line_of_way[seen.way]) begin
+          fail($sformatf(
+               "way %0d address %h, expected %h", seen.way, seen.addr, line_of_way[seen.way]));
         end
         reported[seen.way] = 1'b1;
       end
