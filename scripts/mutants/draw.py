@@ -19,6 +19,7 @@ HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the RTL only
 TESTS = (
     (r"mln_(secded_|tag_parity)",                                    "secded"),
     (r"mln_(ram_sp|rf_1r1w|reset_sync)\.",                           "ram"),
+    (r"mln_icache_scrub",                                            "icache_scrub_stream"),
     (r"mln_icache",                                                  "icache_mixed"),
     (r"mln_(lockstep_cmp|commit_queue|store_buffer|pair_ctrl|pair)\.", "pair_random"),
     (r"mln_(fill_arbiter|token_bucket)\.",                           "arbiter_random"),
