@@ -239,7 +239,7 @@ module tb_icache_smoke;
 
   always @(posedge clk) begin
     fetch_accepted <= rst_n && req.valid && ready;
-    if (rsp.valid) begin
+    if (rst_n && rsp.valid) begin
       if (expect_addr.size() == 0) begin
         fail("response without a fetch");
       end else begin
