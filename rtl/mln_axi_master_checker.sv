@@ -103,9 +103,11 @@ module mln_axi_master_checker
   // Reset
   // ==========================================================================
 
+  // Skip the first edge in reset, because flops behind an asynchronous reset
+  // that saw no falling edge keep their random start values until that edge
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
-    !rst_ni |-> !axi_ar_o.valid && !axi_aw_o.valid && !axi_w_o.valid &&
+    !rst_ni && $past(!rst_ni) |-> !axi_ar_o.valid && !axi_aw_o.valid && !axi_w_o.valid &&
                 !axi_r_ready_o && !axi_b_ready_o && !axi_arb_ar_free_o &&
                 (axi_pair_wr_ready_o == '0))
   else $error("AXI master active in reset");

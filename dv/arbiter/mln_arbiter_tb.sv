@@ -624,6 +624,61 @@ module mln_arbiter_tb;
   endtask
 
   // ==========================================================================
+  // Test: each weight from 1 to 4 used up while another pair waits
+  // ==========================================================================
+
+  // Pair 1 starts to ask after the first grant to pair 0, so its wait count
+  // stays below the deadline and pair 0 keeps the grant for its whole weight
+  task automatic test_weights();
+    int weights[NUM_PAIRS];
+    for (int weight = 1; weight <= 4; weight++) begin
+      int pair0_run;
+      int first_run;
+      bit pair1_asks;
+
+      weights = '{weight, 1, 1, 1};
+      set_config(weights, 8, 256);
+      apply_reset(3);
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      l2_latency   = 1;
+      run          = '1;
+      ar_free      = 1'b1;
+      stream_pairs = 4'b0011;
+      pair0_run    = 0;
+      first_run    = -1;
+      pair1_asks   = 1'b0;
+
+      for (int n = 0; n < 40 && first_run < 0; n++) begin
+        for (int s = 0; s < RD_SRC_N; s++) begin
+          mln_rd_class_e class_value;
+          class_value = (s == RD_KIND_DEV) ? RD_CLASS_DEVICE : RD_CLASS_DEMAND;
+          if (source_state[0][s] == SOURCE_IDLE) request(0, s, class_value, 40'(n * 64), SIZE_8);
+          if (pair1_asks && source_state[1][s] == SOURCE_IDLE) begin
+            request(1, s, class_value, 40'('h10_0000 + n * 64), SIZE_8);
+          end
+        end
+        #(SAMPLE_DELAY - DRIVE_DELAY);
+        sample_and_compare();
+        if (model.grant_valid) begin
+          if (model.grant_pair == 0) pair0_run++;
+          else first_run = pair0_run;
+        end
+        pair1_asks = pair0_run > 0;
+        accept_grant();
+        @(posedge clk);
+        #(DRIVE_DELAY);
+        after_edge();
+      end
+
+      check($sformatf("weight %0d: pair 0 held the grant %0d times", weight, first_run),
+            first_run == weight);
+      $display("weights: weight %0d gave pair 0 a run of %0d grants", weight, first_run);
+    end
+    stream_pairs = '0;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -650,6 +705,10 @@ module mln_arbiter_tb;
     rst_n              = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     trace_on = $test$plusargs("trace");
+    case (test_name)
+      "all", "random", "reset", "r7", "storm", "refill", "weights": ;
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
 
     // Reset falls after time zero so that an asynchronous reset edge is seen
     // also when the design starts from a random state
@@ -664,6 +723,7 @@ module mln_arbiter_tb;
     end
     if (test_name == "storm" || test_name == "all") test_storm();
     if (test_name == "refill" || test_name == "all") test_refill();
+    if (test_name == "weights" || test_name == "all") test_weights();
 
     check($sformatf("a pair waited %0d grants for others, bound 3", max_others_granted),
           max_others_granted <= 3);

@@ -670,6 +670,10 @@ module mln_axi_master_tb;
     set_knobs(60, 50);
     #1 rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    case (test_name)
+      "all", "traffic", "rate", "reset": ;
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
     repeat (3) @(posedge clk);
     #(DRIVE_DELAY);
     check_quiet("in the first reset");

@@ -14,4 +14,6 @@ rtl/mln_icache.sv
 rtl/mln_icache_checker.sv
 dv/icache/mln_icache_tb_pkg.sv
 dv/icache/mln_icache_port_checker.sv
+dv/cover/mln_icache_cover.sv
+dv/cover/mln_cover_binds.sv
 dv/icache/mln_icache_tb.sv

@@ -124,6 +124,18 @@ module mln_icache_port_checker
     icache_fcu_scrub_event_o.valid
     |-> icache_fcu_scrub_event_o.kind inside {EVT_SCRUB_TAG, EVT_SCRUB_DATA});
 
+  // Scrubber events name the row in [12:5]; only a data error adds the tag
+  a_scrub_event_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    icache_fcu_scrub_event_o.valid
+    |-> icache_fcu_scrub_event_o.addr[LINE_OFFSET_W-2:0] == '0
+     && set_of(icache_fcu_scrub_event_o.addr) == icache_fcu_scrub_event_o.set);
+
+  a_scrub_tag_event_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    icache_fcu_scrub_event_o.valid && icache_fcu_scrub_event_o.kind == EVT_SCRUB_TAG
+    |-> tag_of(icache_fcu_scrub_event_o.addr) == '0);
+
   // ==========================================================================
   // Scrubber port
   // ==========================================================================

@@ -150,6 +150,11 @@ module mln_icache_tb;
   line_t                               recent_miss          [         $];
   mln_failed_fill_t                    failed_fills         [         $];
   mln_fill_check_t                     fill_checks          [         $];
+  cycle_t                              probe_drop           [    line_t];
+  cycle_t                              miss_cycle           [    line_t];
+  cycle_t                              req_cycle            [FILL_SLOTS];
+  mln_event_t                          fetch_event_log      [         $];
+  mln_event_t                          scrub_event_log      [         $];
   bit                                  run_q;
   bit                                  flush_q;
   bit                                  clear_q;
@@ -413,6 +418,8 @@ module mln_icache_tb;
     recent_miss.delete();
     failed_fills.delete();
     fill_checks.delete();
+    probe_drop.delete();
+    miss_cycle.delete();
     clear_fault_history();
   endfunction
 
@@ -589,17 +596,53 @@ module mln_icache_tb;
     refetch_way[line] = int'(event_in.way);
   endfunction
 
+  // The probe of a miss can report after a fast fill has answered the fetch
+  function automatic bit missed_recently(input line_t line, input cycle_t at);
+    if (line_outstanding(line)) begin
+      return 1'b1;
+    end
+    return miss_cycle.exists(line) && miss_cycle[line] + PROBE_WINDOW >= at;
+  endfunction
+
+  // A recent prefetch request of the line in either slot
+  function automatic int recent_prefetch(input line_t line, input cycle_t at);
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      bit same_line = line_of(req_seen[s].addr) == line;
+      bit recent = req_cycle[s] + PROBE_WINDOW >= at;
+      if (same_line && recent && req_seen[s].cls == RD_CLASS_PREFETCH) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic void tag_event(input mln_event_t event_in, input cycle_t at);
     int                     set = int'(event_in.set);
     line_t                  line = line_of(event_in.addr);
+    addr_t                  base = line_addr(line);
     logic  [CACHE_WAYS-1:0] flags = tag_corrupt[set];
+    bit                     after_miss = missed_recently(line - 1, at);
+    bit                     by_fetch = addr_outstanding(event_in.addr);
+    bit                     by_probe = after_miss && !by_fetch;
+    bit                     either = after_miss && by_fetch && event_in.addr == base;
+    int                     slot;
 
     if (event_in.set != set_of(event_in.addr)) begin
       fail($sformatf(
            "tag parity event set %0d does not match address %h", event_in.set, event_in.addr));
     end
-    if (!addr_outstanding(event_in.addr)) begin
-      fail($sformatf("tag parity event address %h is not an outstanding fetch", event_in.addr));
+    if (!by_fetch && !after_miss) begin
+      fail($sformatf(
+           "tag parity event address %h is neither an outstanding fetch nor the line after a miss",
+           event_in.addr
+           ));
+    end
+    if (by_probe && event_in.addr != base) begin
+      fail($sformatf(
+           "EVT_TAG_PARITY of the next-line probe carries address %h, expected line address %h",
+           event_in.addr,
+           base
+           ));
     end
     if (flags == '0) begin
       fail_unknown_set($sformatf("EVT_TAG_PARITY for %h", event_in.addr), set);
@@ -623,6 +666,20 @@ module mln_icache_tb;
     wipe_set(set, at);
     mark_event_seen_set(set);
 
+    // Probe: prefetch dropped, no refetch, no token
+    if (by_probe) begin
+      probe_drop[line] = at;
+      slot = recent_prefetch(line, at);
+      if (slot >= 0) begin
+        fail($sformatf(
+             "slot %0d requested a prefetch of %h although its probe found a tag parity error",
+             slot,
+             base
+             ));
+      end
+      return;
+    end
+
     // Refetch decision
     if (in_device(event_in.addr)) begin
       // Answered with the error flag and EVT_DEVICE_FETCH, never read
@@ -638,7 +695,10 @@ module mln_icache_tb;
         return;
       end
     end
-    refetch_way[line] = REFETCH_ANY_WAY;
+
+    // The fetch of the line's first word and the probe of the line read the
+    // same tags, and either may report them.
+    refetch_way[line] = either ? REFETCH_OPTIONAL : REFETCH_ANY_WAY;
   endfunction
 
   function automatic void observe_fetch_event(input cycle_t at);
@@ -650,6 +710,7 @@ module mln_icache_tb;
     end
     stat_events[event_in.kind]++;
     last_event_cycle = at;
+    fetch_event_log.push_back(event_in);
     case (event_in.kind)
       EVT_DATA_SINGLE, EVT_DATA_DOUBLE: data_event(event_in, at);
       EVT_TAG_PARITY: tag_event(event_in, at);
@@ -732,10 +793,13 @@ module mln_icache_tb;
 
   // Oldest unreported finding of a recent scrubber read that the event can name
   function automatic int find_finding(input mln_event_t event_in, input bit is_tag,
-                                      input bit match_syndrome);
+                                      input bit match_syndrome, input bit match_row);
     foreach (scrub_findings[i]) begin
       mln_scrub_finding_t finding = scrub_findings[i];
       if (finding.reported || finding.is_tag != is_tag || finding.set != int'(event_in.set)) begin
+        continue;
+      end
+      if (match_row && finding.row != int'(row_of(event_in.addr))) begin
         continue;
       end
       if (!is_tag && !finding.ways[event_in.way]) begin
@@ -752,20 +816,57 @@ module mln_icache_tb;
     return -1;
   endfunction
 
+  // Best match first: syndrome and row, then syndrome, then row, then the set alone
+  function automatic int pick_finding(input mln_event_t event_in, input bit is_tag);
+    int index = find_finding(event_in, is_tag, 1'b1, 1'b1);
+    if (index < 0) begin
+      index = find_finding(event_in, is_tag, 1'b1, 1'b0);
+    end
+    if (index < 0) begin
+      index = find_finding(event_in, is_tag, 1'b0, 1'b1);
+    end
+    if (index < 0) begin
+      index = find_finding(event_in, is_tag, 1'b0, 1'b0);
+    end
+    return index;
+  endfunction
+
+  // Row index in [12:5], and for a data error the tag of the way as read
+  function automatic void check_scrub_addr(input mln_event_t event_in,
+                                           input mln_scrub_finding_t finding);
+    addr_t row_addr = addr_t'(finding.row) << (LINE_OFFSET_W - 1);
+    addr_t line_tag = addr_t'(tag_of(addr_t'(finding.word << 3))) << (LINE_OFFSET_W + SET_W);
+    addr_t read_tag = addr_t'(finding.tags[event_in.way]) << (LINE_OFFSET_W + SET_W);
+    bit    good;
+    if (finding.is_tag) begin
+      good = event_in.addr == row_addr;
+    end else begin
+      good = event_in.addr == (line_tag | row_addr) || event_in.addr == (read_tag | row_addr);
+    end
+    if (!good) begin
+      fail($sformatf(
+           "%s for row %0d way %0d carries address %h, expected %h",
+           event_in.kind.name(),
+           finding.row,
+           event_in.way,
+           event_in.addr,
+           finding.is_tag ? row_addr : line_tag | row_addr
+           ));
+    end
+  endfunction
+
   function automatic void scrub_tag_event(input mln_event_t event_in, input cycle_t at);
     int                 set = int'(event_in.set);
-    int                 index = find_finding(event_in, 1'b1, 1'b1);
+    int                 index = pick_finding(event_in, 1'b1);
     mln_scrub_finding_t finding;
 
-    if (index < 0) begin
-      index = find_finding(event_in, 1'b1, 1'b0);
-    end
     if (index < 0) begin
       fail_unknown_set($sformatf("EVT_SCRUB_TAG for set %0d", set), set);
       return;
     end
     scrub_findings[index].reported = 1'b1;
     finding = scrub_findings[index];
+    check_scrub_addr(event_in, finding);
 
     // The set was invalidated after the scrubber read it, so the read is stale
     if (tag_wipe_cycle[set] > finding.ack_cycle || tag_corrupt[set] == '0) begin
@@ -801,22 +902,10 @@ module mln_icache_tb;
   endfunction
 
   function automatic void scrub_data_event(input mln_event_t event_in, input cycle_t at);
-    int                 index = find_finding(event_in, 1'b0, 1'b1);
+    int                 index = pick_finding(event_in, 1'b0);
     mln_scrub_finding_t finding;
     addr_t              addr;
 
-    if (index < 0) begin
-      index = find_finding(event_in, 1'b0, 1'b0);
-      if (index >= 0) begin
-        fail($sformatf(
-             "EVT_SCRUB_DATA for set %0d way %0d carries syndrome %h, expected %h",
-             event_in.set,
-             event_in.way,
-             event_in.syndrome,
-             scrub_findings[index].syndrome
-             ));
-      end
-    end
     if (index < 0) begin
       fail($sformatf(
            "EVT_SCRUB_DATA for set %0d way %0d, but no recent scrubber read found a bad word there",
@@ -828,6 +917,16 @@ module mln_icache_tb;
     scrub_findings[index].reported = 1'b1;
     finding = scrub_findings[index];
     addr = addr_t'(finding.word << 3);
+    if (event_in.syndrome != 8'(finding.syndrome)) begin
+      fail($sformatf(
+           "EVT_SCRUB_DATA for set %0d way %0d carries syndrome %h, expected %h",
+           event_in.set,
+           event_in.way,
+           event_in.syndrome,
+           finding.syndrome
+           ));
+    end
+    check_scrub_addr(event_in, finding);
 
     if (corrupt.exists(finding.word)) begin
       word_report[finding.word] = '{report_cycle: at, by_scrubber: 1'b1};
@@ -847,18 +946,22 @@ module mln_icache_tb;
     end
     stat_events[event_in.kind]++;
     last_event_cycle = at;
-    if (event_in.addr != '0) begin
-      fail($sformatf(
-           "%s carries address %h; the field does not apply and must be zero",
-           event_in.kind.name(),
-           event_in.addr
-           ));
-    end
+    scrub_event_log.push_back(event_in);
     case (event_in.kind)
       EVT_SCRUB_TAG:  scrub_tag_event(event_in, at);
       EVT_SCRUB_DATA: scrub_data_event(event_in, at);
       default:        fail($sformatf("scrub event port raised %s", event_in.kind.name()));
     endcase
+  endfunction
+
+  function automatic logic [CACHE_WAYS-1:0][TAG_W-1:0] tags_of_set(input int set);
+    logic [ CACHE_WAYS-1:0][TAG_W-1:0] tags;
+    logic [TAG_ENTRY_W-1:0]            entry;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      entry   = tag_read(w, set);
+      tags[w] = entry[TAG_W-1:0];
+    end
+    return tags;
   endfunction
 
   // Faults present in a row at the scrubber read, and whether they must be reported
@@ -871,6 +974,7 @@ module mln_icache_tb;
     finding.is_tag      = 1'b0;
     finding.word        = word;
     finding.ways        = corrupt[word].ways;
+    finding.tags        = tags_of_set(row >> 1);
     finding.syndrome    = corrupt[word].syndrome;
     finding.must_report = must;
     finding.reported    = 1'b0;
@@ -887,6 +991,7 @@ module mln_icache_tb;
     finding.row         = row;
     finding.is_tag      = 1'b1;
     finding.ways        = tag_corrupt[row>>1];
+    finding.tags        = tags_of_set(row >> 1);
     finding.must_report = must;
     scrub_findings.push_back(finding);
     stat_scrub_findings++;
@@ -1078,6 +1183,7 @@ module mln_icache_tb;
           burst[slot].critical_id  = outstanding[index].id;
           burst[slot].has_critical = 1'b1;
         end
+        miss_cycle[line] = at;
         recent_miss.push_back(line);
         if (recent_miss.size() > 16) begin
           void'(recent_miss.pop_front());
@@ -1098,6 +1204,10 @@ module mln_icache_tb;
         end
         if (must_resident(line, at)) begin
           fail($sformatf("%s, but the line is resident", where));
+        end
+        if (probe_drop.exists(line) && at <= probe_drop[line] + PROBE_WINDOW) begin
+          fail($sformatf(
+               "%s, but its probe found a tag parity error in cycle %0d", where, probe_drop[line]));
         end
       end
       default: fail($sformatf("%s: the cache never issues the device class", where));
@@ -1207,6 +1317,7 @@ module mln_icache_tb;
           new_request(s, request, at);
           req_pending[s] = 1'b1;
           req_seen[s]    = request;
+          req_cycle[s]   = at;
         end
         if (arb_icache_grant[s]) begin
           start_burst(s, request, at);
@@ -1341,6 +1452,8 @@ module mln_icache_tb;
       token_slack += cycle_t'(refetch_way.num());
       refetch_way.delete();
       recent_miss.delete();
+      probe_drop.delete();
+      miss_cycle.delete();
       clear_fault_history();
     end
   endfunction
@@ -1659,8 +1772,8 @@ module mln_icache_tb;
              icache_scrub_ack);
     end
     if (icache_fcu_scrub_event.valid) begin
-      $write(" | scrub ev %s set %0d way %0d", icache_fcu_scrub_event.kind.name(),
-             icache_fcu_scrub_event.set, icache_fcu_scrub_event.way);
+      $write(" | scrub ev %s set %0d way %0d %h", icache_fcu_scrub_event.kind.name(),
+             icache_fcu_scrub_event.set, icache_fcu_scrub_event.way, icache_fcu_scrub_event.addr);
     end
     $write("\n");
   endfunction
@@ -1902,6 +2015,17 @@ module mln_icache_tb;
                               input longint unsigned expected);
     if (seen != expected) begin
       fail($sformatf("%s: %0d seen, %0d expected", what, seen, expected));
+    end
+  endtask
+
+  // Scrubber events of a kind logged from entry first on, one at the address
+  task automatic expect_scrub_addr(input int first, input mln_event_e kind, input addr_t expected);
+    int found = 0;
+    for (int i = first; i < scrub_event_log.size(); i++) begin
+      found += int'(scrub_event_log[i].kind == kind && scrub_event_log[i].addr == expected);
+    end
+    if (found != 1) begin
+      fail($sformatf("%0d %s events carry address %h, expected one", found, kind.name(), expected));
     end
   endtask
 
@@ -2550,7 +2674,8 @@ module mln_icache_tb;
 
   task automatic test_scrub();
     addr_t data_addr = hot_addr(0, 12, 6);
-    addr_t tag_addr  = hot_addr(1, 13, 1);
+    addr_t tag_addr = hot_addr(1, 13, 1);
+    int    first_event;
     bit    done;
     for (int set = 8; set < 16; set++) begin
       fetch(hot_addr(0, set, 0));
@@ -2565,6 +2690,7 @@ module mln_icache_tb;
     wait_idle();
 
     // Errors found by the scrubber invalidate without a refetch or token
+    first_event = scrub_event_log.size();
     flip_data(data_addr, 1, done);
     flip_tag(tag_addr, done);
     scrub_todo.push_back('{valid: 1'b1, forced: 1'b1, row: row_of(data_addr)});
@@ -2572,6 +2698,8 @@ module mln_icache_tb;
     wait_idle();
     expect_count("scrub data events", stat_events[EVT_SCRUB_DATA], 1);
     expect_count("scrub tag events", stat_events[EVT_SCRUB_TAG], 1);
+    expect_scrub_addr(first_event, EVT_SCRUB_DATA, {data_addr[ADDR_W-1:5], 5'b0});
+    expect_scrub_addr(first_event, EVT_SCRUB_TAG, addr_t'(row_of(tag_addr)) << 5);
     fetch(data_addr);
     fetch(tag_addr);
     wait_idle();
@@ -2807,6 +2935,7 @@ module mln_icache_tb;
       addr_t           second = hot_addr(1, 50 + forced, 2);
       longint unsigned events = stat_events[EVT_SCRUB_DATA];
       longint unsigned tokens = tokens_seen;
+      int              first_event = scrub_event_log.size();
       bit              done;
       bit              done_second;
 
@@ -2822,6 +2951,8 @@ module mln_icache_tb;
       tick(int'(SCRUB_WINDOW));
       expect_count($sformatf("EVT_SCRUB_DATA for two bad ways (forced %0d)", forced),
                    stat_events[EVT_SCRUB_DATA] - events, 2);
+      expect_scrub_addr(first_event, EVT_SCRUB_DATA, {first[ADDR_W-1:5], 5'b0});
+      expect_scrub_addr(first_event, EVT_SCRUB_DATA, {second[ADDR_W-1:5], 5'b0});
 
       // Both lines were invalidated, so both miss
       fetch(first);
@@ -3038,6 +3169,183 @@ module mln_icache_tb;
     end
   endtask
 
+  // Bad tags in the set of the line after a miss, found by the next-line probe
+  task automatic test_probe_parity();
+    int miss_words[3] = '{0, 6, 3};
+    quick_grants();
+    foreach (miss_words[variant]) begin
+      int                               set = 20 + 4 * variant;
+      addr_t                            miss = hot_addr(0, set, miss_words[variant]);
+      addr_t                            probed = hot_addr(0, set + 1, 0);
+      addr_t                            resident                                     [2];
+      int                               residents = variant == 0 ? 1 : 2;
+      int                               flipped = variant == 2 ? 2 : 1;
+      logic            [CACHE_WAYS-1:0] bad_ways = '0;
+      longint unsigned                  tags;
+      longint unsigned                  tokens;
+      longint unsigned                  demands;
+      longint unsigned                  refetches;
+      longint unsigned                  prefetches;
+      int                               first_event;
+      int                               found = 0;
+      bit                               done;
+
+      resident = '{hot_addr(1, set + 1, 2), hot_addr(2, set + 1, 5)};
+      for (int r = 0; r < residents; r++) begin
+        warm(resident[r]);
+      end
+      for (int r = 0; r < flipped; r++) begin
+        bad_ways |= ways_holding(line_of(resident[r]));
+        flip_tag(resident[r], done);
+        if (!done) begin
+          fail($sformatf("could not locate the way of %h", resident[r]));
+        end
+      end
+
+      // Miss whose probe reads the bad tags
+      tags        = stat_events[EVT_TAG_PARITY];
+      tokens      = tokens_seen;
+      demands     = stat_fills[RD_CLASS_DEMAND];
+      refetches   = stat_fills[RD_CLASS_REFETCH];
+      prefetches  = stat_fills[RD_CLASS_PREFETCH];
+      first_event = fetch_event_log.size();
+      fetch(miss);
+      wait_idle();
+      tick(int'(FILL_EVENT_WINDOW));
+      expect_count("tag parity events", stat_events[EVT_TAG_PARITY] - tags, 1);
+      for (int i = first_event; i < fetch_event_log.size(); i++) begin
+        mln_event_t event_in;
+        bit         fields_ok;
+        event_in = fetch_event_log[i];
+        fields_ok = event_in.addr == probed && event_in.set == SET_W'(set + 1)
+                 && event_in.syndrome == {4'b0, bad_ways} && event_in.way == '0;
+        found += int'(event_in.kind == EVT_TAG_PARITY && fields_ok);
+      end
+      if (found != 1) begin
+        fail($sformatf(
+             "%0d EVT_TAG_PARITY events with address %h, set %0d and ways %b, expected one",
+             found,
+             probed,
+             set + 1,
+             bad_ways
+             ));
+      end
+      expect_count("prefetches after the probe found bad tags",
+                   stat_fills[RD_CLASS_PREFETCH] - prefetches, 0);
+      expect_count("demand fills for the miss", stat_fills[RD_CLASS_DEMAND] - demands, 1);
+
+      // Every line of the probed set misses
+      for (int r = 0; r < residents; r++) begin
+        demands = stat_fills[RD_CLASS_DEMAND];
+        fetch(resident[r]);
+        wait_idle();
+        expect_count($sformatf("demand fills for %h after the probe", resident[r]),
+                     stat_fills[RD_CLASS_DEMAND] - demands, 1);
+        if (last_latency <= int'(HIT_LATENCY)) begin
+          fail($sformatf("%h hit after the probe invalidated its set", resident[r]));
+        end
+      end
+      expect_count("error refetches", stat_fills[RD_CLASS_REFETCH] - refetches, 0);
+      expect_count("tokens", tokens_seen - tokens, 0);
+    end
+  endtask
+
+  // Single and double data errors in a line of each way of one set, then a
+  // tag parity error in each way found by a fetch that hits another way.
+  // The model checks the way and the parity flags of every event.
+  task automatic test_error_ways();
+    int                               set = 24;
+    logic            [CACHE_WAYS-1:0] ways_used = '0;
+    logic            [CACHE_WAYS-1:0] tag_ways = '0;
+    longint unsigned                  singles = stat_events[EVT_DATA_SINGLE];
+    longint unsigned                  doubles = stat_events[EVT_DATA_DOUBLE];
+    longint unsigned                  tags = stat_events[EVT_TAG_PARITY];
+    bit                               done;
+
+    for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+      warm(thrash_addr(tag, set, 0));
+    end
+    for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+      ways_used |= ways_holding(line_of(thrash_addr(tag, set, 0)));
+    end
+    if (ways_used != '1) begin
+      fail($sformatf("the four lines of set %0d sit in ways %b", set, ways_used));
+    end
+
+    for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+      for (int flips = 1; flips <= 2; flips++) begin
+        addr_t addr = thrash_addr(tag, set, 2 * flips + 1);
+        flip_data(addr, flips, done);
+        if (!done) begin
+          fail($sformatf("could not locate the way of %h", addr));
+        end
+        fetch(addr);
+        wait_idle();
+        tick(int'(FILL_EVENT_WINDOW));
+      end
+    end
+
+    expect_count("single data error events", stat_events[EVT_DATA_SINGLE] - singles, CACHE_WAYS);
+    expect_count("double data error events", stat_events[EVT_DATA_DOUBLE] - doubles, CACHE_WAYS);
+
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      addr_t bad = '0;
+      addr_t other = '0;
+      for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+        warm(thrash_addr(tag, set, 0));
+      end
+      for (int tag = 0; tag < CACHE_WAYS; tag++) begin
+        if (ways_holding(line_of(thrash_addr(tag, set, 0))) == CACHE_WAYS'(1 << way)) begin
+          bad   = thrash_addr(tag, set, 0);
+          other = thrash_addr((tag + 1) % CACHE_WAYS, set, 0);
+        end
+      end
+      if (bad == '0) begin
+        fail($sformatf("no line of set %0d sits in way %0d alone", set, way));
+        continue;
+      end
+      fetch(other);
+      wait_idle();
+      flip_tag(bad, done);
+      if (!done) begin
+        fail($sformatf("could not locate the way of %h", bad));
+      end
+      tag_ways[way] = done;
+      fetch(other);
+      wait_idle();
+      tick(int'(FILL_EVENT_WINDOW));
+    end
+    expect_count("tag parity events", stat_events[EVT_TAG_PARITY] - tags, CACHE_WAYS);
+    if (tag_ways != '1) begin
+      fail($sformatf("tag parity errors placed in ways %b only", tag_ways));
+    end
+  endtask
+
+  // Error refetch whose burst fails on each beat position in turn
+  task automatic test_refetch_error_beats();
+    for (int beat = 0; beat < FILL_BEATS; beat++) begin
+      addr_t           addr = hot_addr(beat % HOT_TAGS, 44 + 2 * beat, 3);
+      longint unsigned fill_errors = stat_fill_errors;
+      longint unsigned refetches;
+      bit              done;
+
+      warm(addr);
+      refetches = stat_fills[RD_CLASS_REFETCH];
+      set_plan(addr, 8, 0, beat, AXI_RESP_SLVERR);
+      flip_data(addr, 1, done);
+      if (!done) begin
+        fail($sformatf("could not locate the way of %h", addr));
+      end
+      fetch(addr);
+      wait_idle();
+      tick(int'(FILL_EVENT_WINDOW));
+      expect_count("error refetches", stat_fills[RD_CLASS_REFETCH] - refetches, 1);
+      expect_count("failed fills", stat_fill_errors - fill_errors, 1);
+      fetch(addr);
+      wait_idle();
+    end
+  endtask
+
   // ==========================================================================
   // Test selection and end of test
   // ==========================================================================
@@ -3142,6 +3450,9 @@ module mln_icache_tb;
       "same_way":              test_same_way();
       "parity_inflight":       test_parity_inflight();
       "device_parity":         test_device_parity();
+      "probe_parity":          test_probe_parity();
+      "error_ways":            test_error_ways();
+      "refetch_error_beats":   test_refetch_error_beats();
       default:                 $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

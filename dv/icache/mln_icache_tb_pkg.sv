@@ -22,6 +22,7 @@ package mln_icache_tb_pkg;
   localparam cycle_t      FILL_EVENT_WINDOW = 8;
   localparam int unsigned ERROR_LIMIT       = 25;
   localparam cycle_t      SCRUB_WINDOW      = 16;
+  localparam cycle_t      PROBE_WINDOW      = 8;
   localparam cycle_t      TOKEN_CUT_WINDOW  = 2;
   localparam cycle_t      SETTLE_CYCLES     = 8;
   localparam addr_t       LINE_BYTES        = 64;
@@ -106,16 +107,17 @@ package mln_icache_tb_pkg;
 
   // One error present in a row when the scrubber read it
   typedef struct {
-    cycle_t                 ack_cycle;
-    int                     set;
-    int                     row;
-    bit                     is_tag;
-    longint unsigned        word;
-    logic [CACHE_WAYS-1:0]  ways;
-    logic [ECC_CHECK_W-1:0] syndrome;
-    bit                     must_report;
-    bit                     reported;
-    bit                     wiped;
+    cycle_t                           ack_cycle;
+    int                               set;
+    int                               row;
+    bit                               is_tag;
+    longint unsigned                  word;
+    logic [CACHE_WAYS-1:0]            ways;
+    logic [CACHE_WAYS-1:0][TAG_W-1:0] tags;
+    logic [ECC_CHECK_W-1:0]           syndrome;
+    bit                               must_report;
+    bit                               reported;
+    bit                               wiped;
   } mln_scrub_finding_t;
 
   // A fault already reported, kept to name the first report of a second one

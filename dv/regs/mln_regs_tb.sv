@@ -1095,6 +1095,11 @@ module mln_regs_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("transfers=%d", transfers)) transfers = 6000;
     if (!$value$plusargs("event_permille=%d", event_permille)) event_permille = 300;
+    case (test_name)
+      "all", "reset_values", "map", "errors", "records", "interrupts", "reset_traffic", "storm",
+      "random": ;
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
 
     clear_events();
     status         = '0;

@@ -17,6 +17,14 @@ dv/pair/mln_store_buffer_binds.sv
 dv/pair/mln_pair_ctrl_binds.sv
 dv/pair/mln_pair_binds.sv
 dv/regs/mln_regs_binds.sv
+dv/cover/mln_icache_cover.sv
+dv/cover/mln_pair_cover.sv
+dv/cover/mln_pair_ctrl_cover.sv
+dv/cover/mln_fill_arbiter_cover.sv
+dv/cover/mln_fcu_records_cover.sv
+dv/cover/mln_apb_regs_cover.sv
+dv/cover/mln_axi_master_cover.sv
+dv/cover/mln_cover_binds.sv
 dv/top/mln_tb_pkg.sv
 dv/top/mln_tb_core.sv
 dv/top/mln_tb_l2.sv
