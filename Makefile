@@ -18,7 +18,7 @@ include dv/coverage.mk
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 # ----------------------------------------------------------------------------
 # Tool presence: a missing tool fails the target

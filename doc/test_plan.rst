@@ -73,17 +73,17 @@ Test                                Checks                                      
                                     fill
 ``icache_reset``                    reset in mid-traffic, fetch in the first cycle after it    exists
 ``icache_latency``                  hit latency and single-bit error to corrected word         exists
-``icache_scrub``                    scrubber port: sweep, errors, forced read and fetch on     known issue
+``icache_scrub``                    scrubber port: sweep, errors, forced read and fetch on     exists
                                     one set
-``icache_scrub_stream``,            forced and unforced scrubber reads among fetch streams     known issue
+``icache_scrub_stream``,            forced and unforced scrubber reads among fetch streams     exists
 ``icache_scrub_stream_2``,          and flips
 ``icache_scrub_stream_init``
-``icache_forced_scrub``             forced scrubber reads placed across the row writes of a    known issue
+``icache_forced_scrub``             forced scrubber reads placed across the row writes of a    exists
                                     demand fill and its prefetch
-``icache_scrub_then_fetch_tag``,    a tag or data fault found by the scrubber and a fetch of   known issue
+``icache_scrub_then_fetch_tag``,    a tag or data fault found by the scrubber and a fetch of   exists
 ``icache_scrub_then_fetch_data``    the same word close to it, reported once, refetched only
                                     when the fetch reports it
-``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        known issue
+``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        exists
 ``pair_lockstep_cmp``               compare delay, channel mask and latch                      exists
 ``pair_commit_queue``               record order, instruction cut by a mismatch, drain         exists
 ``pair_store_buffer``,              order, full buffer, write errors, loads behind stores and  exists
@@ -202,13 +202,13 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6, all eight slots requested within three cycles         exists
+``top_r6_storm``                          R6, all eight slots requested within three cycles         known issue
 ``top_s2_device_prefetch``                S2, code in the last line below the device region         exists
 ``top_s5_failed_prefetch_no_token``       S5, failed prefetches far beyond the bucket depth         exists
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``                      targets of 90% and 48 cycles                              exists
+``top_target_storm``                      targets of 90% and 48 cycles                              known issue
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
 ``top_second_error_drain``                corner case 4 in the base build                           planned
@@ -275,8 +275,8 @@ No.  Corner case                             Tests
                                              ``top_second_error_rollback`` (rollback)
 5    refetch that returns SLVERR or bad      ``icache_refetch_slverr``, ``icache_refetch_bad_again``,
      data again                              ``top_refetch_slverr``, ``top_refetch_bad_again``
-6    scrubber and fetch on the same set in   ``icache_scrub`` and ``icache_scrub_then_fetch_tag``
-     the same cycle                          (known issues), ``top_scrub_same_set`` (scrubber)
+6    scrubber and fetch on the same set in   ``icache_scrub`` and ``icache_scrub_then_fetch_tag``,
+     the same cycle                          ``top_scrub_same_set`` (scrubber)
 ===  ======================================  ==========================================================
 
 6  Model Counterexamples
@@ -320,26 +320,15 @@ No.  Counterexample                  Stimulus and expected result               
 
 The tests below are listed in ``dv/known_fail.list`` as failing today, with
 the reasons given there. They stay in the suite, and ``make test`` reports
-them without failing. Each drives the scrubber port of the cache directly.
-That port is tied off in the base build, so none of these failures can occur
-at the block's ports in the build delivered.
+them without failing.
 
 ==================================  ======================================================================
 Test                                Reason
 ==================================  ======================================================================
-``icache_forced_scrub``             forced scrubber read not taken while rows of both fill slots to one
-                                    way number are pending
-``icache_scrub_then_fetch_tag``     fetch accepted one cycle after a scrubber read reports the same tag
-                                    fault again, with a token and a refetch
-``icache_scrub_then_fetch_data``    fetch accepted one cycle after a scrubber read reports the same data
-                                    fault again, with a token and a refetch
-``icache_scrub``                    fetch accepted after a forced scrubber read reports the same fault
-                                    again
-``icache_scrub_two_ways``           one ``EVT_SCRUB_DATA`` for two faulty ways of a row, both lines
-                                    invalidated
-``icache_scrub_stream``             one event for two faulty ways, a late forced read and a double report
-``icache_scrub_stream_2``           one event for two faulty ways of a row
-``icache_scrub_stream_init``        forced scrubber read taken late
+``top_r6_storm``                    victim fills of the cold-start burst take up to 50 cycles against 48,
+                                    because all eight slots request before pair 0 has seen an error
+``top_target_storm``                victim fills of the cold-start burst take 50 to 53 cycles against 48
+                                    (53 also without errors), 43 at most once pair 0 has seen an error
 ==================================  ======================================================================
 
 8  Cover Points

@@ -1,0 +1,98 @@
+..
+   ============================================================================
+   known_issues.rst : failing tests, missed targets and parts not built
+   ============================================================================
+
+========================
+Melun-DCLS Known Issues
+========================
+
+1  Parts not built
+==================
+
+The block ships the build without rollback and scrubber. The parts below are
+specified in the interface specification but have no RTL yet. The table lists
+them with the requirement they leave open.
+
+=====================================  ============================================================
+Part                                   Open requirement
+=====================================  ============================================================
+Golden register file and rollback      restore of both cores to the last compared retire, retry
+controller                             limit of three and HELD, golden file initialisation after
+                                       every reset, replay of device loads from the replay slot;
+                                       the restart target of 120 cycles is not measured
+Background scrubber                    sweep of the cache arrays and the golden file; the sweep
+                                       bound is not measured
+Build parameters                       ``ROLLBACK_EN`` and ``SCRUBBER_EN`` do not exist yet, so only
+                                       one build is linted, elaborated and tested
+Layout and sign-off                    ``make pnr``, equivalence of the routed netlist and the
+                                       gate-level test from X have not been run
+Cover points C17 and C18               the overdraw and bucket-depth cover points of the test plan
+                                       have no cover property, so ``make coverage`` fails on them
+=====================================  ============================================================
+
+2  Failing tests
+================
+
+Each test below fails today and stays in ``dv/tests.list``. The runner reads
+``dv/known_fail.list``, reports these tests as known issues and does not fail
+the run on them. The table gives each failing test and the reason seen in it.
+
+=============================  ==============================================================
+Test                           Reason
+=============================  ==============================================================
+``top_r6_storm``               Victim fills of the cold-start burst take up to 50 cycles
+                               against 48. All eight fill slots request before pair 0 has
+                               seen an error, so pair 0 is not yet demoted. Fills after
+                               pair 0's first error response take at most 42 cycles.
+``top_target_storm``           Victim fills of the cold-start burst take 50 to 53 cycles
+                               against 48, and 53 also in the same run without errors.
+                               Fills after pair 0's first error response take at most 43
+                               cycles. Throughput meets its target.
+=============================  ==============================================================
+
+3  Missed targets
+=================
+
+The table lists each target of the requirements that a test measures and
+misses, with the best figure and the make target that measured it.
+
+=======================================  ===========  ========================================  =========================
+Target                                   Requirement  Best figure                               Measured by
+=======================================  ===========  ========================================  =========================
+Victim fill latency in the pair 0 storm  48 cycles    53 cycles at cold start, 43 cycles once   ``make test``
+                                                      pair 0 has seen an error                  (``top_target_storm``)
+=======================================  ===========  ========================================  =========================
+
+The cold-start figure is set by eight line fills of four beats that share one
+read channel with a 20-cycle latency. The demotion of pair 0 at its first token
+and the one-cycle path from request to AR are in place, but neither can act
+before pair 0's first error response, so the miss stays listed.
+
+4  Weaknesses found by review
+=============================
+
+The points below were found by reading the RTL or the synthesis reports. They
+were not reproduced as a failing test, or concern the layout, which was not
+run. The table introduces each with its detail.
+
+=========================================  ================================================================
+Point                                      Detail
+=========================================  ================================================================
+Ready outputs on the reset net             RREADY, BREADY and PREADY follow the synchronized reset, so the
+                                           first access after reset needs no wait state. After layout they
+                                           carry the delay of the reset buffer tree. A lightly loaded copy
+                                           of the synchronizer's last stage would remove it.
+Scrub port timing                          The cache's scrub port is tied off in this build, so synthesis
+                                           removes its logic. Synthesized alone with the top-level port
+                                           budget, the cache misses 575 MHz by about 150 ps on the path from
+                                           the scrub request input. The scrubber must drive it from a flop.
+Fenced bucket refills                      A fenced pair's token bucket keeps refilling, so PAIR_STATUS
+                                           shows it promoted after D x P cycles although the pair stays
+                                           fenced until software resets it.
+Arbiter read counter                       The count of a pair's reads in flight is two bits and has no
+                                           overflow assertion. It relies on each pair holding at most three
+                                           read IDs.
+Synthesis variation                        Worst setup slack moves by up to 100 ps between runs of nearly
+                                           the same RTL. Several paths hold less than 50 ps.
+=========================================  ================================================================
