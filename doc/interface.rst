@@ -935,7 +935,14 @@ golden double-bit                   golden state unusable, fatal          ``EVT_
 ==================================  ====================================  ====================
 
 The scrubber does not refetch and takes no token. A way that was filled or
-invalidated after the scrubber read it is skipped. A golden state marked
+invalidated after the scrubber read it is skipped.
+
+The cache's scrub port behaves as follows. A forced read that meets a fill
+row which has already waited one cycle is acknowledged at once, and the array
+read takes place in the next cycle. A read that finds faults in several ways
+invalidates them together and raises their events one per cycle. A read is
+acknowledged only while the cache can hold the findings of every read still
+in flight, four at most, so no finding is lost. A golden state marked
 unusable stays so until a block or pair reset, and the next mismatch ends in
 HELD.
 
