@@ -62,6 +62,19 @@ bind mln_fill_arbiter mln_fill_arbiter_cover u_fill_arbiter_cover (
     .arb_regs_demoted_o   (arb_regs_demoted_o)
 );
 
+bind mln_token_bucket mln_token_bucket_cover #(
+    .BUCKET_W(BUCKET_W),
+    .PERIOD_W(PERIOD_W)
+) u_token_bucket_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .clear_i (clear_i),
+    .depth_i (depth_i),
+    .period_i(period_i),
+    .take_i  (take_i),
+    .tokens_o(tokens_o)
+);
+
 bind mln_fcu_records mln_fcu_records_cover u_fcu_records_cover (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),

@@ -68,6 +68,16 @@ module mln_pair_ctrl_cover
     end
   end
 
+  // Cause of the present drain, known already in its first cycle
+  mln_drain_cause_e cause;
+
+  always_comb begin
+    cause = cause_q;
+    if (state_q != PAIR_DRAIN) begin
+      cause = software_q ? CAUSE_SOFTWARE : (overdraw_q ? CAUSE_OVERDRAW : CAUSE_MISMATCH);
+    end
+  end
+
   logic drain_end;
   logic mismatch_event;
 
@@ -144,6 +154,26 @@ module mln_pair_ctrl_cover
   c11_overdraw_to_fenced :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     drain_end && (state == PAIR_FENCED) && (cause_q == CAUSE_OVERDRAW));
+
+  // ==========================================================================
+  // C17 overdraw in each state
+  // ==========================================================================
+
+  c17_overdraw_in_run :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state == PAIR_RUN) && arb_ctrl_overdraw_i);
+
+  c17_overdraw_in_mismatch_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state == PAIR_DRAIN) && (cause == CAUSE_MISMATCH) && arb_ctrl_overdraw_i);
+
+  c17_overdraw_in_software_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state == PAIR_DRAIN) && (cause == CAUSE_SOFTWARE) && arb_ctrl_overdraw_i);
+
+  c17_software_mismatch_overdraw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_ctrl_i.reset_req && cmp_ctrl_mismatch_i && arb_ctrl_overdraw_i);
   // verilog_format: on
 
 endmodule

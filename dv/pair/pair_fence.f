@@ -26,6 +26,10 @@ dv/pair/mln_commit_queue_binds.sv
 dv/pair/mln_store_buffer_binds.sv
 dv/pair/mln_pair_ctrl_binds.sv
 dv/pair/mln_pair_binds.sv
+dv/cover/mln_icache_cover.sv
+dv/cover/mln_pair_cover.sv
+dv/cover/mln_pair_ctrl_cover.sv
+dv/cover/mln_cover_binds.sv
 dv/pair/mln_pair_tb_pkg.sv
 dv/pair/mln_pair_core_model.sv
 dv/pair/mln_pair_fence_tb.sv

@@ -21,6 +21,7 @@ dv/cover/mln_icache_cover.sv
 dv/cover/mln_pair_cover.sv
 dv/cover/mln_pair_ctrl_cover.sv
 dv/cover/mln_fill_arbiter_cover.sv
+dv/cover/mln_token_bucket_cover.sv
 dv/cover/mln_fcu_records_cover.sv
 dv/cover/mln_apb_regs_cover.sv
 dv/cover/mln_axi_master_cover.sv
