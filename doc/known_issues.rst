@@ -27,8 +27,8 @@ Build parameters                       ``ROLLBACK_EN`` and ``SCRUBBER_EN`` do no
                                        one build is linted, elaborated and tested
 Layout and sign-off                    ``make pnr``, equivalence of the routed netlist and the
                                        gate-level test from X have not been run
-Cover points C17 and C18               the overdraw and bucket-depth cover points of the test plan
-                                       have no cover property, so ``make coverage`` fails on them
+Coverage in CI                         ``make coverage`` passes but is not run by ``make ci`` until
+                                       the golden file and the scrubber run at the top level
 =====================================  ============================================================
 
 2  Failing tests

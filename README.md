@@ -73,6 +73,7 @@ and then runs it.
 | `make test` | every unit and top-level test of `dv/tests.list` in the simulator; known issues in `dv/known_fail.list` are reported and do not fail the run |
 | `make elab` | synthesis reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of `formal/` |
+| `make coverage` | line, branch and cover-point coverage of every test in Verilator (about 8 minutes) |
 | `make mutants` | deliberate one-line RTL faults of `mutants/table.tsv` against their tests |
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis at the slow corner and 575 MHz |
@@ -98,7 +99,7 @@ that produced it; the targets are the requirements' figures.
 | SECDED and parity trees | equal to a bit-serial reference; every single flip corrected, every double flip flagged | proved for every input | `make formal` |
 | No unverified store on AW or W; a fenced pair issues nothing new | always | proved by induction | `make formal` |
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
-| Line and branch coverage | 90%, and every cover point of the test plan | 99.8% of lines and 98.8% of branches over 113 tests; cover points C1 to C16 reached, C17 and C18 not yet written, so the target fails | `make coverage` |
+| Line and branch coverage | 90%, and every cover point of the test plan | 99.8% of lines and 98.8% of branches over 113 tests in Verilator; all 18 cover points reached | `make coverage` |
 | Mutants | every one caught, at most two waived | 28 of 30 caught, two equivalent mutants waived with reasons | `make mutants` |
 
 Restart within 120 cycles after a mismatch and the scrubber's sweep bound
@@ -114,6 +115,6 @@ equivalence of a routed netlist and a gate-level test from X were not run.
 - The victim fill latency target of 48 cycles is missed in the cold-start
   burst (53 cycles); `top_r6_storm` and `top_target_storm` fail on it and are
   listed in `dv/known_fail.list`.
-- `make coverage` fails because cover points C17 and C18 of the test plan
-  have no cover property yet; lines and branches are above 90%.
+- `make coverage` passes but is not yet part of `make ci`; it joins CI when
+  the golden file and the scrubber run at the top level.
 - Layout, routed-netlist equivalence and the gate-level test have not been run.
