@@ -7,6 +7,7 @@ SIM_BIN                ?= poppy
 SIM_RUN                 = $(SIM_BIN) sim --cache $(BUILD)/sim-cache
 SIM_RANDOM_INIT         = --two-state=random:
 SIM_RANDOM_INIT_MODULE  = --two-state-module
+SIM_PARAM               = -G
 
 # Synthesis lint and elaboration check of the shipped build
 SYN_BIN                ?= gatesyn
