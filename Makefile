@@ -35,10 +35,11 @@ tools-check:
 
 # slang waivers:
 #   unused-package-parameter  package constants serve the rollback build and software
+#   unused-package-typedef    golden file and scrubber types are unused in the builds without them
 #   unused-subroutine         RAM backdoor tasks are called only by testbenches
 #   unused-but-set-variable   observation points read only by bound checkers
 #   unused-port               PPROT is accepted and ignored by the specification
-SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-subroutine \
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-subroutine \
                  -Wno-unused-but-set-variable -Wno-unused-port
 
 lint: tools-check
@@ -58,7 +59,7 @@ elab: tools-check
 # ----------------------------------------------------------------------------
 
 test: tools-check $(TOP_TEST_DEPS)
-	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" SIM_PARAM="$(SIM_PARAM)" \
 	  SIM_RANDOM_INIT_MODULE="$(SIM_RANDOM_INIT_MODULE)" BUILD=$(BUILD) JOBS=$(JOBS) \
 	  bash dv/run_tests.sh dv/tests.list dv/known_fail.list "$(ONLY)"
 

@@ -3,7 +3,8 @@
 # run_tests.sh : run the test list and print a summary
 # ============================================================================
 # Usage: run_tests.sh TESTS_LIST KNOWN_FAIL_LIST [NAME_PATTERN]
-# A line of the test list: name file_list top_module seed [random-init=MODULE] [+plusargs...]
+# A line of the test list: name file_list top_module seed [random-init=MODULE] [build=BUILD] [+plusargs...]
+# BUILD is base, rollback, scrubber or full and sets the top's build parameters.
 # A test passes when the simulator exits 0, prints a PASS line and no ERROR or FAIL line.
 
 set -u
@@ -19,6 +20,11 @@ run_one() {
   for word in "$@"; do
     case $word in
       random-init=*) extra="$extra ${SIM_RANDOM_INIT}$seed ${SIM_RANDOM_INIT_MODULE} ${word#random-init=}" ;;
+      build=base)     extra="$extra ${SIM_PARAM}ROLLBACK_EN=0 ${SIM_PARAM}SCRUBBER_EN=0" ;;
+      build=rollback) extra="$extra ${SIM_PARAM}ROLLBACK_EN=1 ${SIM_PARAM}SCRUBBER_EN=0" ;;
+      build=scrubber) extra="$extra ${SIM_PARAM}ROLLBACK_EN=0 ${SIM_PARAM}SCRUBBER_EN=1" ;;
+      build=full)     extra="$extra ${SIM_PARAM}ROLLBACK_EN=1 ${SIM_PARAM}SCRUBBER_EN=1" ;;
+      build=*)        echo "FAIL $name (unknown ${word})" > "$out/$name.result"; cat "$out/$name.result"; return ;;
       *) extra="$extra $word" ;;
     esac
   done
