@@ -4,9 +4,17 @@
 
 module mln_dcls_top
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b1,
+  parameter bit SCRUBBER_EN = 1'b1
+) (
   input  logic                                        clk_i,
   input  logic                                        rst_ni,
+
+  // Reset vector of each pair's cores, stable while the pair is in reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic          [NUM_PAIRS-1:0][XLEN-1:0]      boot_addr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cores, indexed by pair and role
   input  mln_core_out_t [NUM_PAIRS-1:0][NUM_ROLES-1:0] core_dcls_i,
@@ -165,7 +173,10 @@ module mln_dcls_top
   // Fault collection unit and registers
   // ==========================================================================
 
-  mln_fault_unit u_fault_unit (
+  mln_fault_unit #(
+    .ROLLBACK_EN (ROLLBACK_EN),
+    .SCRUBBER_EN (SCRUBBER_EN)
+  ) u_fault_unit (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
     .pair_fcu_event_i   (pair_fcu_event),

@@ -102,9 +102,15 @@ package mln_pkg;
     12'h3B3   // pmpaddr3
   };
 
+  // Golden register file: x1 to x31 and f0 to f31 sit in the register file
+  // at their restore target, row 0 is unused
+  localparam int unsigned GOLDEN_RF_ROWS  = 64;
+  localparam int unsigned GOLDEN_RF_IDX_W = 6;
+
   // Pair control timing
   localparam int unsigned PAIR_RESET_CYCLES = 16;
   localparam int unsigned RETRY_LIMIT       = 3;
+  localparam int unsigned RETRY_COUNT_W     = 2;
 
   // Fault collection
   localparam int unsigned EVT_SRC_N     = 5;
@@ -253,6 +259,7 @@ package mln_pkg;
     logic           data_ready;
     mln_load_rsp_t  load_rsp;
     mln_restore_t   restore;
+    logic           irq_defer;
   } mln_core_in_t;
 
   // ==========================================================================
@@ -355,6 +362,20 @@ package mln_pkg;
     logic [ROW_IDX_W-1:0] row;
   } mln_scrub_req_t;
 
+  // Scrubber to golden file
+  typedef struct packed {
+    logic                        valid;
+    logic [RESTORE_TARGET_W-1:0] target;
+  } mln_golden_scrub_req_t;
+
+  // Golden word with a nonzero syndrome, found while it was streamed
+  typedef struct packed {
+    logic                        valid;
+    logic                        uncorrectable;
+    logic [RESTORE_TARGET_W-1:0] target;
+    logic [ECC_CHECK_W-1:0]      syndrome;
+  } mln_golden_error_t;
+
   // ==========================================================================
   // Events and records
   // ==========================================================================
@@ -396,10 +417,14 @@ package mln_pkg;
     logic hold;
   } mln_pair_ctrl_t;
 
+  // The last three fields are one-cycle pulses for the recovery counters
   typedef struct packed {
-    mln_pair_state_e state;
-    logic [1:0]      retry_count;
-    logic            golden_unusable;
+    mln_pair_state_e          state;
+    logic [RETRY_COUNT_W-1:0] retry_count;
+    logic                     golden_unusable;
+    logic                     rollback_started;
+    logic                     restore_done;
+    logic                     sweep_done;
   } mln_pair_status_t;
 
   // ==========================================================================
