@@ -2,9 +2,13 @@
 // tb_top.sv : top-level testbench of the lockstep subsystem
 // ============================================================================
 
-module tb_top;
+module tb_top
   import mln_pkg::*;
   import mln_tb_pkg::*;
+#(
+    parameter bit ROLLBACK_EN = 1'b1,
+    parameter bit SCRUBBER_EN = 1'b1
+);
 
   // 575 MHz nominal
   localparam real HALF_PERIOD = 0.87;
@@ -18,6 +22,7 @@ module tb_top;
 
   logic                                            clk = 1'b0;
   logic                                            rst_n;
+  logic          [   NUM_PAIRS-1:0][     XLEN-1:0] boot_addr = '0;
 
   mln_core_out_t [   NUM_PAIRS-1:0][NUM_ROLES-1:0] core_dcls;
   mln_core_in_t  [   NUM_PAIRS-1:0][NUM_ROLES-1:0] dcls_core;
@@ -56,9 +61,13 @@ module tb_top;
   // Design
   // ==========================================================================
 
-  mln_dcls_top u_dut (
+  mln_dcls_top #(
+      .ROLLBACK_EN(ROLLBACK_EN),
+      .SCRUBBER_EN(SCRUBBER_EN)
+  ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .boot_addr_i   (boot_addr),
       .core_dcls_i   (core_dcls),
       .dcls_core_o   (dcls_core),
       .dcls_trace_o  (dcls_trace),

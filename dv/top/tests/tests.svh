@@ -10,6 +10,9 @@
 `include "tests/test_mismatch.svh"
 `include "tests/test_fill_error.svh"
 `include "tests/tests_extra.svh"
+`include "tests/tests_rollback.svh"
+`include "tests/tests_rollback_review.svh"
+`include "tests/tests_scrub.svh"
 
 task automatic run_test(string name);
   bit found;
@@ -28,5 +31,8 @@ task automatic run_test(string name);
 
   // Corner, review and target tests
   if (!found) run_extra_test(name, found);
+  if (!found) run_rollback_test(name, found);
+  if (!found) run_rollback_review_test(name, found);
+  if (!found) run_scrub_test(name, found);
   if (!found) $fatal(1, "unknown test %s", name);
 endtask
