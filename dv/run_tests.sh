@@ -16,7 +16,7 @@ mkdir -p "$out"
 
 run_one() {
   name=$1; file_list=$2; top=$3; seed=$4; shift 4
-  extra=""
+  extra="+TOP_DIR=${BUILD:-build}/top"
   for word in "$@"; do
     case $word in
       random-init=*) extra="$extra ${SIM_RANDOM_INIT}$seed ${SIM_RANDOM_INIT_MODULE} ${word#random-init=}" ;;
