@@ -55,25 +55,42 @@ module mln_pair
   logic             sb_ctrl_busy;
   logic             cq_empty;
   logic             icache_ctrl_token_take;
+  logic             cmp_commit;
+
+  // The golden file commands have no reader until it is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             ctrl_golden_init;
+  logic             ctrl_restore;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign icache_ctrl_token_take = pair_arb_token_take_o != '0;
 
   mln_pair_ctrl u_pair_ctrl (
-    .clk_i                   (clk_i),
-    .rst_ni                  (rst_ni),
-    .regs_ctrl_i             (regs_pair_ctrl_i),
-    .ctrl_regs_status_o      (pair_regs_status_o),
-    .cmp_ctrl_mismatch_i     (cmp_mismatch),
-    .cmp_ctrl_mask_i         (cmp_mask),
-    .arb_ctrl_overdraw_i     (arb_pair_overdraw_i),
-    .icache_ctrl_token_take_i(icache_ctrl_token_take),
-    .icache_ctrl_busy_i      (icache_ctrl_busy),
-    .sb_ctrl_busy_i          (sb_ctrl_busy),
-    .cq_ctrl_empty_i         (cq_empty),
-    .ctrl_run_o              (ctrl_run),
-    .ctrl_fence_o            (ctrl_fence),
-    .ctrl_clear_o            (ctrl_clear),
-    .ctrl_fcu_event_o        (ctrl_fcu_event)
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .regs_ctrl_i               (regs_pair_ctrl_i),
+    .regs_ctrl_retry_window_i  (cfg_i.retry_window),
+    .ctrl_regs_status_o        (pair_regs_status_o),
+    .cmp_ctrl_mismatch_i       (cmp_mismatch),
+    .cmp_ctrl_mask_i           (cmp_mask),
+    .arb_ctrl_overdraw_i       (arb_pair_overdraw_i),
+    .sb_ctrl_replay_fault_i    (1'b0),
+    .icache_ctrl_token_take_i  (icache_ctrl_token_take),
+    .icache_ctrl_busy_i        (icache_ctrl_busy),
+    .sb_ctrl_busy_i            (sb_ctrl_busy),
+    .cq_ctrl_empty_i           (cq_empty),
+    .cmp_ctrl_commit_i         (cmp_commit),
+    .golden_ctrl_init_done_i   (1'b1),
+    .golden_ctrl_restore_last_i(1'b0),
+    .golden_ctrl_error_i       ('0),
+    .golden_ctrl_unusable_i    (1'b0),
+    .ctrl_golden_init_o        (ctrl_golden_init),
+    .ctrl_golden_restore_o     (ctrl_restore),
+    .scrub_ctrl_sweep_done_i   (1'b0),
+    .ctrl_run_o                (ctrl_run),
+    .ctrl_fence_o              (ctrl_fence),
+    .ctrl_clear_o              (ctrl_clear),
+    .ctrl_fcu_event_o          (ctrl_fcu_event)
   );
 
   assign pair_arb_run_o   = ctrl_run;
@@ -178,6 +195,8 @@ module mln_pair
     .cmp_data_verified_o    (cmp_data_verified),
     .cmp_retire_o           (cmp_retire)
   );
+
+  assign cmp_commit = cmp_retire.valid && cmp_retire.last;
 
   // ==========================================================================
   // Commit queue

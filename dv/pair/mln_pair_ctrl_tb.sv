@@ -2,15 +2,20 @@
 // mln_pair_ctrl_tb.sv : pair state sequence and timing test
 // ============================================================================
 
-module mln_pair_ctrl_tb;
+module mln_pair_ctrl_tb
   import mln_pkg::*;
+#(
+  parameter bit ROLLBACK_EN = 1'b0,
+  parameter bit SCRUBBER_EN = 1'b0
+);
 
   // ==========================================================================
   // Settings
   // ==========================================================================
 
-  localparam int unsigned RANDOM_CYCLES = 30000;
-  localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 5000;
+  localparam int unsigned RANDOM_CYCLES   = 30000;
+  localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 12000;
+  localparam int unsigned INIT_CYCLES     = 70;
 
   // ==========================================================================
   // Clock, reset, watchdog
@@ -48,25 +53,129 @@ module mln_pair_ctrl_tb;
   logic                   clear;
   mln_event_t             event_out;
 
+  logic              [15:0] retry_window;
+  logic                     replay_fault;
+  logic                     commit;
+  logic                     sweep_done;
+  logic                     golden_init_done;
+  logic                     golden_restore_last;
+  mln_golden_error_t        golden_error;
+  logic                     golden_unusable;
+  logic                     golden_init;
+  logic                     golden_restore;
+
   mln_pair_ctrl_binds u_binds ();
 
-  mln_pair_ctrl u_dut (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .regs_ctrl_i             (regs_ctrl),
-    .ctrl_regs_status_o      (status),
-    .cmp_ctrl_mismatch_i     (mismatch),
-    .cmp_ctrl_mask_i         (mask),
-    .arb_ctrl_overdraw_i     (overdraw),
-    .icache_ctrl_token_take_i(token_take),
-    .icache_ctrl_busy_i      (icache_busy),
-    .sb_ctrl_busy_i          (sb_busy),
-    .cq_ctrl_empty_i         (cq_empty),
-    .ctrl_run_o              (run),
-    .ctrl_fence_o            (fence),
-    .ctrl_clear_o            (clear),
-    .ctrl_fcu_event_o        (event_out)
+  mln_pair_ctrl #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_dut (
+    .clk_i                     (clk),
+    .rst_ni                    (rst_n),
+    .regs_ctrl_i               (regs_ctrl),
+    .regs_ctrl_retry_window_i  (retry_window),
+    .ctrl_regs_status_o        (status),
+    .cmp_ctrl_mismatch_i       (mismatch),
+    .cmp_ctrl_mask_i           (mask),
+    .arb_ctrl_overdraw_i       (overdraw),
+    .sb_ctrl_replay_fault_i    (replay_fault),
+    .icache_ctrl_token_take_i  (token_take),
+    .icache_ctrl_busy_i        (icache_busy),
+    .sb_ctrl_busy_i            (sb_busy),
+    .cq_ctrl_empty_i           (cq_empty),
+    .cmp_ctrl_commit_i         (commit),
+    .golden_ctrl_init_done_i   (golden_init_done),
+    .golden_ctrl_restore_last_i(golden_restore_last),
+    .golden_ctrl_error_i       (golden_error),
+    .golden_ctrl_unusable_i    (golden_unusable),
+    .ctrl_golden_init_o        (golden_init),
+    .ctrl_golden_restore_o     (golden_restore),
+    .scrub_ctrl_sweep_done_i   (sweep_done),
+    .ctrl_run_o                (run),
+    .ctrl_fence_o              (fence),
+    .ctrl_clear_o              (clear),
+    .ctrl_fcu_event_o          (event_out)
   );
+
+  // ==========================================================================
+  // Golden file stub
+  // ==========================================================================
+
+  // Initialisation runs for INIT_CYCLES after the block reset and after each
+  // pair clear. The first restore word comes stub_delay_min to stub_delay_max
+  // cycles after the level rises, and targets 0 to 80 follow on consecutive
+  // cycles. A word can carry a single or double error, and a double error
+  // stops the stream.
+  int unsigned stub_init_left;
+  bit          stub_active;
+  bit          stub_stopped;
+  int unsigned stub_wait;
+  int unsigned stub_word;
+  int unsigned stub_delay_min;
+  int unsigned stub_delay_max;
+  int unsigned stub_single_permille;
+  int unsigned stub_double_permille;
+  int          stub_single_word;
+  int          stub_double_word;
+  int unsigned golden_singles;
+  int unsigned golden_doubles;
+
+  task automatic stub_reset();
+    stub_init_left   = INIT_CYCLES;
+    stub_active      = 1'b0;
+    stub_stopped     = 1'b0;
+    stub_word        = 0;
+    stub_wait        = 0;
+    stub_single_word = -1;
+    stub_double_word = -1;
+  endtask
+
+  // Outputs of this cycle from the stub state and the controller's outputs
+  task automatic stub_drive();
+    golden_init_done    = ROLLBACK_EN ? (stub_init_left == 0) : 1'bx;
+    golden_restore_last = 1'b0;
+    golden_error        = '0;
+    if (!ROLLBACK_EN) begin
+      golden_restore_last = 1'bx;
+      return;
+    end
+    if (!golden_restore) begin
+      stub_active  = 1'b0;
+      stub_stopped = 1'b0;
+      return;
+    end
+    if (!stub_active) begin
+      stub_active = 1'b1;
+      stub_word   = 0;
+      stub_wait   = $urandom_range(stub_delay_min, stub_delay_max);
+    end else if (stub_wait != 0) begin
+      stub_wait--;
+    end
+    if ((stub_wait == 0) && !stub_stopped && (stub_word <= 80)) begin
+      golden_restore_last = stub_word == 80;
+      if ((int'(stub_word) == stub_double_word)
+          || ($urandom_range(0, 999) < stub_double_permille)) begin
+        golden_error.valid         = 1'b1;
+        golden_error.uncorrectable = 1'b1;
+        golden_restore_last        = 1'b0;
+        stub_stopped               = 1'b1;
+        golden_doubles++;
+      end else if ((int'(stub_word) == stub_single_word)
+                   || ($urandom_range(0, 999) < stub_single_permille)) begin
+        golden_error.valid = 1'b1;
+        golden_singles++;
+      end
+      golden_error.target   = RESTORE_TARGET_W'(stub_word);
+      golden_error.syndrome = golden_error.valid ? 8'($urandom_range(1, 255)) : 8'h00;
+      if (!golden_error.valid) golden_error.target = '0;
+      stub_word++;
+    end
+  endtask
+
+  // Initialisation count, stepped after the edge
+  task automatic stub_step();
+    if (stub_init_left != 0) stub_init_left--;
+    if (golden_init) stub_init_left = INIT_CYCLES;
+  endtask
 
   // ==========================================================================
   // Reference model
@@ -81,8 +190,15 @@ module mln_pair_ctrl_tb;
   bit              model_fence_after;
   bit              model_software;
   bit              model_token_raised;
-  bit              model_token_waiting;
   mln_event_t      model_event;
+  mln_event_t      model_queue         [$];
+  bit              model_to_held;
+  bit              model_drain_mismatch;
+  bit              model_rollback;
+  int unsigned     model_retry;
+  int unsigned     model_window;
+  bit              model_started;
+  bit              model_restored;
 
   int unsigned     errors;
   int unsigned     visits              [6];
@@ -90,6 +206,10 @@ module mln_pair_ctrl_tb;
   int unsigned     fence_events;
   int unsigned     take_holds;
   int unsigned     software_overdraws;
+  int unsigned     rollbacks;
+  int unsigned     helds;
+  int unsigned     window_clears;
+  int unsigned     restore_resets;
 
   task automatic fail(input string message);
     errors++;
@@ -104,8 +224,15 @@ module mln_pair_ctrl_tb;
     model_fence_after   = 1'b0;
     model_software      = 1'b0;
     model_token_raised  = 1'b0;
-    model_token_waiting = 1'b0;
     model_event         = '0;
+    model_queue.delete();
+    model_to_held        = 1'b0;
+    model_drain_mismatch = 1'b0;
+    model_rollback       = 1'b0;
+    model_retry          = 0;
+    model_window         = 0;
+    model_started        = 1'b0;
+    model_restored       = 1'b0;
   endtask
 
   task automatic model_check();
@@ -115,35 +242,61 @@ module mln_pair_ctrl_tb;
     if (fence !== model_first_drain)
       fail($sformatf("fence %0b, expected %0b", fence, model_first_drain));
     if (clear !== model_cleared) fail($sformatf("clear %0b, expected %0b", clear, model_cleared));
-    if ((status.retry_count !== 2'd0) || (status.golden_unusable !== 1'b0))
-      fail("rollback status bits set");
+    if (status.retry_count !== RETRY_COUNT_W'(model_retry))
+      fail($sformatf("retry count %0d, expected %0d", status.retry_count, model_retry));
+    if (status.golden_unusable !== (ROLLBACK_EN && golden_unusable)) fail("golden unusable status");
+    if (status.rollback_started !== model_started)
+      fail($sformatf("rollback_started %0b, expected %0b", status.rollback_started, model_started));
+    if (status.restore_done !== model_restored)
+      fail($sformatf("restore_done %0b, expected %0b", status.restore_done, model_restored));
+    if (status.sweep_done !== sweep_done) fail("sweep_done does not follow the scrubber");
+    if (golden_init !== (ROLLBACK_EN && model_cleared)) fail("golden initialisation pulse");
+    if (golden_restore !== (ROLLBACK_EN && (model_state == PAIR_RESTORE))) fail("golden restore level");
     if ((event_out.valid !== model_event.valid)
         || (model_event.valid && ((event_out.kind !== model_event.kind)
-                                  || (event_out.syndrome !== model_event.syndrome)))) begin
+                                  || (event_out.syndrome !== model_event.syndrome)
+                                  || (event_out.set !== model_event.set)))) begin
       fail($sformatf("event %p, expected %p", event_out, model_event));
     end
+  endtask
+
+  task automatic model_push(input mln_event_e kind, input logic [7:0] syndrome,
+                            input logic [SET_W-1:0] set);
+    mln_event_t raised;
+    raised          = '0;
+    raised.valid    = 1'b1;
+    raised.kind     = kind;
+    raised.syndrome = syndrome;
+    raised.set      = set;
+    model_queue.push_back(raised);
   endtask
 
   // A software reset that starts or joins a drain ends it in RESET. Otherwise
   // an overdraw in RUN or DRAIN ends it in FENCED, without a pair clear. A
   // token take holds the drain, since its overdraw comes a cycle later. The
-  // first overdraw of each fence raises EVT_TOKEN_FENCE in the next cycle, or
-  // a cycle later still when EVT_MISMATCH is raised in that cycle.
+  // first overdraw of each fence raises EVT_TOKEN_FENCE. With rollback a
+  // mismatch drain ends in RESTORE, or in HELD at the retry limit, with the
+  // golden state unusable or after a replay slot fault. Source 3 events of
+  // one cycle queue in the order mismatch, token fence, golden error, held,
+  // and one leaves per cycle.
   task automatic model_step();
     bit busy;
     bit drained;
     bit fence_now;
     bit token_now;
+    bit fault_now;
     mln_pair_state_e next;
 
     busy = token_take || icache_busy || sb_busy || !cq_empty;
     drained = !model_first_drain && !busy;
     fence_now = 1'b0;
+    fault_now = ROLLBACK_EN && replay_fault;
     next = model_state;
-    model_event = '0;
     model_cleared = 1'b0;
+    model_started = 1'b0;
+    model_restored = 1'b0;
 
-    // Events of this cycle, visible in the next
+    // Events of this cycle, visible from the next
     token_now = overdraw && !model_token_raised
         && ((model_state == PAIR_RUN) || (model_state == PAIR_DRAIN));
     if (token_now) begin
@@ -151,42 +304,111 @@ module mln_pair_ctrl_tb;
       fence_events++;
     end
     if ((model_state == PAIR_RUN) && mismatch) begin
-      model_event.valid    = 1'b1;
-      model_event.kind     = EVT_MISMATCH;
-      model_event.syndrome = {5'b0, mask};
+      model_push(EVT_MISMATCH, {5'b0, mask}, '0);
       mismatch_events++;
-      model_token_waiting = token_now;
-    end else if (token_now || model_token_waiting) begin
-      model_event.valid   = 1'b1;
-      model_event.kind    = EVT_TOKEN_FENCE;
-      model_token_waiting = 1'b0;
+    end
+    if (token_now) model_push(EVT_TOKEN_FENCE, '0, '0);
+    if (ROLLBACK_EN && (model_state == PAIR_RESTORE) && golden_error.valid) begin
+      model_push(golden_error.uncorrectable ? EVT_GOLDEN_DOUBLE : EVT_GOLDEN_SINGLE,
+                 golden_error.syndrome, SET_W'(golden_error.target));
     end
 
     // State
-    if (model_state == PAIR_DRAIN) begin
-      if (!model_first_drain && token_take && !icache_busy && !sb_busy && cq_empty) take_holds++;
-      if (overdraw && (model_software || regs_ctrl.reset_req)) software_overdraws++;
-      if (regs_ctrl.reset_req) model_software = 1'b1;
-      if (overdraw) model_fence_after = 1'b1;
-      if (model_software) model_fence_after = 1'b0;
-      if (drained) begin
-        next          = model_fence_after ? PAIR_FENCED : PAIR_RESET;
-        model_cleared = !model_fence_after;
+    case (model_state)
+      PAIR_DRAIN: begin
+        if (!model_first_drain && token_take && !icache_busy && !sb_busy && cq_empty) take_holds++;
+        if (overdraw && (model_software || regs_ctrl.reset_req)) software_overdraws++;
+        if (regs_ctrl.reset_req) model_software = 1'b1;
+        if (overdraw) model_fence_after = 1'b1;
+        if (model_software) model_fence_after = 1'b0;
+        if (drained) begin
+          if (model_fence_after) begin
+            next = PAIR_FENCED;
+          end else if (model_software || !ROLLBACK_EN) begin
+            next          = PAIR_RESET;
+            model_cleared = 1'b1;
+          end else if (model_to_held || (model_retry == RETRY_LIMIT) || golden_unusable) begin
+            next = PAIR_HELD;
+          end else begin
+            next           = PAIR_RESTORE;
+            model_rollback = 1'b1;
+          end
+          model_started = ROLLBACK_EN && model_drain_mismatch
+              && ((next == PAIR_RESTORE) || (next == PAIR_HELD));
+        end
       end
-    end else if (regs_ctrl.reset_req) begin
-      next              = PAIR_DRAIN;
-      fence_now         = 1'b1;
-      model_fence_after = 1'b0;
-      model_software    = 1'b1;
-    end else if ((model_state == PAIR_RUN) && (overdraw || mismatch)) begin
-      next              = PAIR_DRAIN;
-      fence_now         = 1'b1;
-      model_fence_after = overdraw;
-      model_software    = 1'b0;
-    end else if ((model_state == PAIR_RESET) && (model_reset_cycles >= PAIR_RESET_CYCLES - 1)
-                 && !regs_ctrl.hold) begin
-      next = PAIR_RUN;
+
+      PAIR_RESET: begin
+        if (regs_ctrl.reset_req) begin
+          next = PAIR_DRAIN;
+        end else if ((model_reset_cycles >= PAIR_RESET_CYCLES - 1) && !regs_ctrl.hold
+                     && (!ROLLBACK_EN || golden_init_done)) begin
+          next           = ROLLBACK_EN ? PAIR_RESTORE : PAIR_RUN;
+          model_rollback = 1'b0;
+        end
+      end
+
+      PAIR_RUN: begin
+        if (regs_ctrl.reset_req || overdraw || mismatch || fault_now) begin
+          next                 = PAIR_DRAIN;
+          model_fence_after    = overdraw && !regs_ctrl.reset_req;
+          model_software       = regs_ctrl.reset_req;
+          model_to_held        = fault_now;
+          model_drain_mismatch = mismatch;
+          fence_now            = 1'b1;
+        end
+      end
+
+      PAIR_RESTORE: begin
+        if (regs_ctrl.reset_req) begin
+          next = PAIR_DRAIN;
+          restore_resets++;
+        end else if (golden_error.valid && golden_error.uncorrectable) begin
+          next = PAIR_HELD;
+        end else if (golden_restore_last) begin
+          next = PAIR_RUN;
+          if (model_rollback) begin
+            model_retry++;
+            model_restored = 1'b1;
+            rollbacks++;
+          end
+        end
+      end
+
+      default: begin
+        if (regs_ctrl.reset_req) next = PAIR_DRAIN;
+      end
+    endcase
+
+    // A software reset from any state other than RUN and DRAIN
+    if ((next == PAIR_DRAIN) && (model_state != PAIR_RUN) && (model_state != PAIR_DRAIN)) begin
+      fence_now            = 1'b1;
+      model_fence_after    = 1'b0;
+      model_software       = 1'b1;
+      model_to_held        = 1'b0;
+      model_drain_mismatch = 1'b0;
     end
+
+    if (ROLLBACK_EN && (next == PAIR_HELD) && (model_state != PAIR_HELD)) begin
+      model_push(EVT_HELD, '0, '0);
+      helds++;
+    end
+
+    // Retry window: K compared final records since the last entry into RUN
+    if (model_cleared) begin
+      model_retry = 0;
+    end else if (ROLLBACK_EN && (model_state == PAIR_RUN) && (retry_window != 0)
+                 && (model_window >= retry_window)) begin
+      if (model_retry != 0) window_clears++;
+      model_retry = 0;
+    end
+    if ((next == PAIR_RUN) && (model_state != PAIR_RUN)) begin
+      model_window = 0;
+    end else if (commit && (model_window < 65535)) begin
+      model_window++;
+    end
+
+    model_event = (model_queue.size() != 0) ? model_queue.pop_front() : '0;
 
     if (next != PAIR_DRAIN) model_token_raised = 1'b0;
     if ((next == PAIR_RESET) && (model_state == PAIR_RESET)) model_reset_cycles++;
@@ -201,22 +423,29 @@ module mln_pair_ctrl_tb;
   // ==========================================================================
 
   task automatic idle_inputs();
-    regs_ctrl   = '0;
-    mismatch    = 1'b0;
-    mask        = '0;
-    overdraw    = 1'b0;
-    token_take  = 1'b0;
-    icache_busy = 1'b0;
-    sb_busy     = 1'b0;
-    cq_empty    = 1'b1;
+    regs_ctrl    = '0;
+    mismatch     = 1'b0;
+    mask         = '0;
+    overdraw     = 1'b0;
+    token_take   = 1'b0;
+    icache_busy  = 1'b0;
+    sb_busy      = 1'b0;
+    cq_empty     = 1'b1;
+    replay_fault = 1'b0;
+    commit       = 1'b0;
+    sweep_done   = 1'b0;
   endtask
 
-  // One cycle with the inputs already set: check, then step the model
+  // One cycle with the inputs already set: drive the stub, check, then step
+  // the model
   task automatic tick();
+    #1;
+    stub_drive();
     #1;
     model_check();
     model_step();
     @(negedge clk);
+    stub_step();
   endtask
 
   task automatic wait_state(input mln_pair_state_e state, input int unsigned limit);
@@ -237,23 +466,11 @@ module mln_pair_ctrl_tb;
   // Test
   // ==========================================================================
 
-  initial begin
+  // Sequences of the base build
+  task automatic base_directed();
     int unsigned start;
     int unsigned fenced_cycle;
     int unsigned run_cycle;
-
-    errors             = 0;
-    mismatch_events    = 0;
-    fence_events       = 0;
-    take_holds         = 0;
-    software_overdraws = 0;
-    visits             = '{default: 0};
-    cycle              = 0;
-    idle_inputs();
-    model_reset();
-
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
 
     // Block reset: 16 cycles in reset, then RUN
     start = cycle;
@@ -450,20 +667,241 @@ module mln_pair_ctrl_tb;
     regs_ctrl.reset_req = 1'b1;
     tick();
     idle_inputs();
+  endtask
 
-    // Random traffic against the model
+  // Restore of a mismatch in cycle m: fence in m+1, RESTORE from m+3, the
+  // final word d+80 cycles later with the stub's first word delay d, and RUN
+  // in the next cycle.
+  task automatic rollback_once(input int unsigned delay, output int unsigned run_delay);
+    int unsigned start;
+    stub_delay_min = delay;
+    stub_delay_max = delay;
+    start          = cycle;
+    mismatch       = 1'b1;
+    mask           = 3'b100;
+    tick();
+    idle_inputs();
+    if (!(fence && (status.state == PAIR_DRAIN))) fail("fence not in the cycle after the mismatch");
+    wait_state(PAIR_RESTORE, 10);
+    if (cycle != start + 3) fail($sformatf("RESTORE %0d cycles after the mismatch", cycle - start));
+    if (!status.rollback_started) fail("rollback_started not in the first RESTORE cycle");
+    wait_state(PAIR_RUN, 100);
+    run_delay = cycle - start;
+    if (!status.restore_done) fail("restore_done not in the first RUN cycle");
+  endtask
+
+  task automatic rollback_directed();
+    int unsigned start;
+    int unsigned run_delay;
+    int unsigned retry_before;
+
+    // Block reset: RESET until the golden file is initialised, then an
+    // initial restore that counts no retry
+    stub_delay_min = 1;
+    stub_delay_max = 1;
+    start = cycle;
+    wait_state(PAIR_RESTORE, 200);
+    if (cycle - start != INIT_CYCLES + 1)
+      fail($sformatf("initial restore began %0d cycles after the reset", cycle - start));
+    wait_state(PAIR_RUN, 100);
+    if ((status.retry_count != 0) || status.restore_done) fail("initial restore counted as a retry");
+
+    // Three rollbacks, each RUN again 85 cycles after the mismatch with a
+    // first word one cycle after the level
+    retry_window = 16'd0;
+    for (int unsigned attempt = 1; attempt <= RETRY_LIMIT; attempt++) begin
+      repeat (5) tick();
+      rollback_once(1, run_delay);
+      if (run_delay != 85) fail($sformatf("rollback took %0d cycles to RUN", run_delay));
+      if (status.retry_count != attempt) fail($sformatf("retry count %0d after rollback %0d",
+                                                        status.retry_count, attempt));
+    end
+
+    // A fourth mismatch ends in HELD, which only a software reset leaves
+    repeat (5) tick();
+    mismatch = 1'b1;
+    mask     = 3'b001;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_HELD, 10);
+    if (!status.rollback_started) fail("rollback_started missing on the way into HELD");
+    if (!(event_out.valid && (event_out.kind == EVT_HELD))) fail("EVT_HELD not raised");
+    for (int unsigned index = 0; index < 60; index++) begin
+      mismatch     = index[0];
+      overdraw     = index[1];
+      replay_fault = index[2];
+      tick();
+    end
+    idle_inputs();
+    if (status.state != PAIR_HELD) fail("HELD left without a software reset");
+    regs_ctrl.reset_req = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_RESET, 10);
+    if (!clear || !golden_init) fail("software reset from HELD without a pair clear");
+    wait_state(PAIR_RUN, 200);
+    if (status.retry_count != 0) fail("retry count kept over a pair reset");
+
+    // The slowest golden file: first word four cycles after the level
+    repeat (5) tick();
+    rollback_once(4, run_delay);
+    if (run_delay != 88) fail($sformatf("slow rollback took %0d cycles to RUN", run_delay));
+
+    // Retry window of 4: the count clears two cycles after the fourth commit
+    retry_window = 16'd4;
+    for (int unsigned index = 0; index < 4; index++) begin
+      if (index != 0) tick();
+      commit = 1'b1;
+      tick();
+      commit = 1'b0;
+    end
+    if (status.retry_count != 1) fail("retry count cleared before the window ended");
+    tick();
+    if (status.retry_count != 0) fail("retry count not cleared by the window");
+
+    // With K = 0 the window is off
+    retry_window = 16'd0;
+    rollback_once(1, run_delay);
+    retry_before = status.retry_count;
+    for (int unsigned index = 0; index < 200; index++) begin
+      commit = 1'b1;
+      tick();
+    end
+    idle_inputs();
+    if (status.retry_count != retry_before) fail("retry count cleared with K = 0");
+
+    // Single-bit golden errors are reported and the restore goes on
+    stub_single_word = 5;
+    rollback_once(1, run_delay);
+    stub_single_word = -1;
+
+    // A double-bit golden error ends in HELD: EVT_GOLDEN_DOUBLE, then EVT_HELD
+    retry_window     = 16'd1;
+    stub_double_word = 40;
+    repeat (5) tick();
+    mismatch = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_HELD, 100);
+    stub_double_word = -1;
+    if (!(event_out.valid && (event_out.kind == EVT_GOLDEN_DOUBLE) && (event_out.set == 7'd40)))
+      fail("EVT_GOLDEN_DOUBLE not in the first HELD cycle");
+    tick();
+    if (!(event_out.valid && (event_out.kind == EVT_HELD))) fail("EVT_HELD not after the golden error");
+    regs_ctrl.reset_req = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_RUN, 200);
+
+    // Golden state unusable: the next mismatch ends in HELD
+    golden_unusable = 1'b1;
+    repeat (5) tick();
+    mismatch = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_HELD, 10);
+    golden_unusable = 1'b0;
+    regs_ctrl.reset_req = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_RESTORE, 200);
+
+    // Software reset in the initial restore, and later in a rollback restore
+    repeat (20) tick();
+    regs_ctrl.reset_req = 1'b1;
+    tick();
+    idle_inputs();
+    if (status.state != PAIR_DRAIN) fail("software reset in RESTORE did not fence");
+    wait_state(PAIR_RUN, 200);
+    repeat (5) tick();
+    mismatch = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_RESTORE, 10);
+    repeat (30) tick();
+    regs_ctrl.reset_req = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_RUN, 200);
+    if (status.retry_count != 0) fail("retry count kept over a reset in RESTORE");
+
+    // A commit at the replay slot's PC ends in HELD, not as a rollback
+    repeat (5) tick();
+    replay_fault = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_HELD, 10);
+    if (status.rollback_started) fail("replay slot fault counted as a rollback");
+    regs_ctrl.reset_req = 1'b1;
+    tick();
+    idle_inputs();
+    wait_state(PAIR_RUN, 200);
+  endtask
+
+  task automatic random_run();
+    stub_delay_min       = 1;
+    stub_delay_max       = 4;
+    stub_single_permille = ROLLBACK_EN ? 5 : 0;
+    stub_double_permille = ROLLBACK_EN ? 1 : 0;
     for (int unsigned index = 0; index < RANDOM_CYCLES; index++) begin
-      regs_ctrl.reset_req = $urandom_range(0, 299) == 0;
+      if (ROLLBACK_EN) begin
+        regs_ctrl.reset_req = $urandom_range(0, (status.state inside {PAIR_HELD, PAIR_FENCED}) ? 39 : 999) == 0;
+        overdraw = $urandom_range(0, (status.state == PAIR_DRAIN) ? 39 : 599) == 0;
+      end else begin
+        regs_ctrl.reset_req = $urandom_range(0, 299) == 0;
+        overdraw = $urandom_range(0, (status.state == PAIR_DRAIN) ? 19 : 149) == 0;
+      end
       regs_ctrl.hold      = (index % 3000) < 200;
       mismatch            = $urandom_range(0, 99) == 0;
       mask                = mismatch ? 3'($urandom_range(1, 7)) : 3'b000;
-      overdraw            = $urandom_range(0, (status.state == PAIR_DRAIN) ? 19 : 149) == 0;
       token_take          = $urandom_range(0, 19) == 0;
       icache_busy         = $urandom_range(0, 3) == 0;
       sb_busy             = $urandom_range(0, 3) == 0;
       cq_empty            = $urandom_range(0, 3) != 0;
+      replay_fault        = $urandom_range(0, 999) == 0;
+      commit              = (status.state == PAIR_RUN) && ($urandom_range(0, 3) == 0);
+      sweep_done          = $urandom_range(0, 49) == 0;
+      retry_window        = 16'((index / 5000) % 3 * 12);
+      golden_unusable     = ROLLBACK_EN && ((index % 7000) > 6500);
       tick();
     end
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    errors             = 0;
+    mismatch_events    = 0;
+    fence_events       = 0;
+    take_holds         = 0;
+    software_overdraws = 0;
+    rollbacks          = 0;
+    helds              = 0;
+    window_clears      = 0;
+    restore_resets     = 0;
+    golden_singles     = 0;
+    golden_doubles     = 0;
+    visits             = '{default: 0};
+    cycle              = 0;
+    retry_window       = RETRY_WINDOW_RESET;
+    golden_unusable    = 1'b0;
+    stub_delay_min       = 1;
+    stub_delay_max       = 1;
+    stub_single_permille = 0;
+    stub_double_permille = 0;
+    idle_inputs();
+    model_reset();
+    stub_reset();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (ROLLBACK_EN) rollback_directed();
+    else base_directed();
+
+    random_run();
 
     if (visits[PAIR_FENCED] < 100 || visits[PAIR_DRAIN] < 100 || mismatch_events < 50
         || fence_events < 10 || take_holds < 5 || software_overdraws < 2) begin
@@ -477,10 +915,19 @@ module mln_pair_ctrl_tb;
            software_overdraws
            ));
     end
+    if (ROLLBACK_EN && (rollbacks < 20 || helds < 10 || window_clears < 3 || restore_resets < 2
+                        || golden_singles < 20 || golden_doubles < 2)) begin
+      fail($sformatf(
+           "weak rollback run: %0d rollbacks, %0d HELD, %0d window clears, %0d resets in RESTORE, %0d single and %0d double golden errors",
+           rollbacks, helds, window_clears, restore_resets, golden_singles, golden_doubles));
+    end
     $display("%0d token fences, %0d drains held by a take, %0d overdraws after a software reset",
              fence_events, take_holds, software_overdraws);
-    $display("cycles per state: RESET %0d RUN %0d DRAIN %0d FENCED %0d", visits[PAIR_RESET],
-             visits[PAIR_RUN], visits[PAIR_DRAIN], visits[PAIR_FENCED]);
+    $display("%0d rollbacks, %0d HELD, %0d window clears, %0d resets in RESTORE, %0d/%0d golden errors",
+             rollbacks, helds, window_clears, restore_resets, golden_singles, golden_doubles);
+    $display("cycles per state: RESET %0d RUN %0d DRAIN %0d RESTORE %0d HELD %0d FENCED %0d",
+             visits[PAIR_RESET], visits[PAIR_RUN], visits[PAIR_DRAIN], visits[PAIR_RESTORE],
+             visits[PAIR_HELD], visits[PAIR_FENCED]);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
