@@ -5,7 +5,8 @@
 module mln_pair
   import mln_pkg::*;
 #(
-  parameter int unsigned PAIR_ID = 0
+  parameter int unsigned PAIR_ID     = 0,
+  parameter bit          ROLLBACK_EN = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -56,16 +57,19 @@ module mln_pair
   logic             cq_empty;
   logic             icache_ctrl_token_take;
   logic             cmp_commit;
+  logic             sb_ctrl_replay_fault;
+  logic             ctrl_restore;
 
-  // The golden file commands have no reader until it is built
+  // The golden file command has no reader until it is built
   /* verilator lint_off UNUSEDSIGNAL */
   logic             ctrl_golden_init;
-  logic             ctrl_restore;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign icache_ctrl_token_take = pair_arb_token_take_o != '0;
 
-  mln_pair_ctrl u_pair_ctrl (
+  mln_pair_ctrl #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_pair_ctrl (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
     .regs_ctrl_i               (regs_pair_ctrl_i),
@@ -74,7 +78,7 @@ module mln_pair
     .cmp_ctrl_mismatch_i       (cmp_mismatch),
     .cmp_ctrl_mask_i           (cmp_mask),
     .arb_ctrl_overdraw_i       (arb_pair_overdraw_i),
-    .sb_ctrl_replay_fault_i    (1'b0),
+    .sb_ctrl_replay_fault_i    (sb_ctrl_replay_fault),
     .icache_ctrl_token_take_i  (icache_ctrl_token_take),
     .icache_ctrl_busy_i        (icache_ctrl_busy),
     .sb_ctrl_busy_i            (sb_ctrl_busy),
@@ -112,6 +116,7 @@ module mln_pair
   mln_fetch_req_t core_icache_req;
   logic           sb_core_ready;
   mln_load_rsp_t  sb_core_load_rsp;
+  logic           sb_core_irq_defer;
   mln_data_req_t  core_sb_req;
 
   assign core_main   = core_pair_i[ROLE_MAIN];
@@ -129,6 +134,7 @@ module mln_pair
     main_in.data_ready      = sb_core_ready && port_open;
     main_in.load_rsp        = sb_core_load_rsp;
     main_in.load_rsp.valid  = sb_core_load_rsp.valid && ctrl_run;
+    main_in.irq_defer       = sb_core_irq_defer;
   end
 
   assign fetch_accept = core_main.fetch_req.valid && main_in.fetch_ready;
@@ -219,27 +225,32 @@ module mln_pair
   mln_rd_req_t sb_arb_rd_req;
   mln_event_t  sb_fcu_event;
 
-  mln_store_buffer u_store_buffer (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .cfg_i             (cfg_i),
-    .ctrl_sb_run_i     (ctrl_run),
-    .ctrl_sb_fence_i   (ctrl_fence),
-    .ctrl_sb_clear_i   (ctrl_clear),
-    .cmp_sb_block_i    (cmp_read_block),
-    .sb_ctrl_busy_o    (sb_ctrl_busy),
-    .core_sb_req_i     (core_sb_req),
-    .sb_core_ready_o   (sb_core_ready),
-    .sb_core_load_rsp_o(sb_core_load_rsp),
-    .cmp_sb_verify_i   (cmp_data_verified),
-    .cmp_sb_retire_i   (cmp_retire),
-    .sb_axi_wr_req_o   (pair_axi_wr_req_o),
-    .axi_sb_wr_ready_i (axi_pair_wr_ready_i),
-    .axi_sb_wr_rsp_i   (axi_pair_wr_rsp_i),
-    .sb_arb_rd_req_o   (sb_arb_rd_req),
-    .arb_sb_grant_i    (arb_pair_grant_i[RD_KIND_DEV]),
-    .axi_sb_rd_rsp_i   (axi_pair_rd_rsp_i),
-    .sb_fcu_event_o    (sb_fcu_event)
+  mln_store_buffer #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_store_buffer (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .cfg_i                 (cfg_i),
+    .ctrl_sb_run_i         (ctrl_run),
+    .ctrl_sb_fence_i       (ctrl_fence),
+    .ctrl_sb_clear_i       (ctrl_clear),
+    .ctrl_sb_restore_i     (ctrl_restore),
+    .cmp_sb_block_i        (cmp_read_block),
+    .sb_ctrl_busy_o        (sb_ctrl_busy),
+    .sb_ctrl_replay_fault_o(sb_ctrl_replay_fault),
+    .core_sb_req_i         (core_sb_req),
+    .sb_core_ready_o       (sb_core_ready),
+    .sb_core_load_rsp_o    (sb_core_load_rsp),
+    .sb_core_irq_defer_o   (sb_core_irq_defer),
+    .cmp_sb_verify_i       (cmp_data_verified),
+    .cmp_sb_retire_i       (cmp_retire),
+    .sb_axi_wr_req_o       (pair_axi_wr_req_o),
+    .axi_sb_wr_ready_i     (axi_pair_wr_ready_i),
+    .axi_sb_wr_rsp_i       (axi_pair_wr_rsp_i),
+    .sb_arb_rd_req_o       (sb_arb_rd_req),
+    .arb_sb_grant_i        (arb_pair_grant_i[RD_KIND_DEV]),
+    .axi_sb_rd_rsp_i       (axi_pair_rd_rsp_i),
+    .sb_fcu_event_o        (sb_fcu_event)
   );
 
   // ==========================================================================

@@ -4,7 +4,9 @@
 
 module mln_store_buffer
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b0
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -17,13 +19,16 @@ module mln_store_buffer
   input  logic ctrl_sb_run_i,
   input  logic ctrl_sb_fence_i,
   input  logic ctrl_sb_clear_i,
+  input  logic ctrl_sb_restore_i,
   input  logic cmp_sb_block_i,
   output logic sb_ctrl_busy_o,
+  output logic sb_ctrl_replay_fault_o,
 
   // Main core data port, valid only in the cycle the request is accepted
   input  mln_data_req_t core_sb_req_i,
   output logic          sb_core_ready_o,
   output mln_load_rsp_t sb_core_load_rsp_o,
+  output logic          sb_core_irq_defer_o,
 
   // Comparator; of the records only PC, next PC and the flags are used
   input logic        cmp_sb_verify_i,
@@ -64,6 +69,8 @@ module mln_store_buffer
   logic          [SB_PTR_W-1:0] tail_q;
   logic                         load_busy_q;
   logic                         load_request_q;
+  mln_size_e                    load_size_q;
+  logic          [ADDR_W-1:0]   load_addr_q;
 
   logic          [SB_IDX_W-1:0] head_idx;
   logic          [SB_IDX_W-1:0] issue_idx;
@@ -87,6 +94,26 @@ module mln_store_buffer
   assign issue_entry = entry_q[issue_idx];
 
   // ==========================================================================
+  // Replay slot state
+  // ==========================================================================
+
+  // The slot keeps the last issued device load with its answer until the
+  // load's own instruction commits. Only the rollback build reads it back.
+  typedef struct packed {
+    logic              valid;
+    logic              pc_known;
+    logic [XLEN-1:0]   pc;
+    mln_size_e         size;
+    logic [ADDR_W-1:0] addr;
+    logic              error;
+    logic [XLEN-1:0]   data;
+  } mln_replay_slot_t;
+
+  mln_replay_slot_t replay_q;
+  logic             replay_restart_q;
+  logic             replay_answered_q;
+
+  // ==========================================================================
   // Handshakes of this cycle
   // ==========================================================================
 
@@ -95,9 +122,14 @@ module mln_store_buffer
   logic has_verified;
   logic store_valid;
   logic store_issue;
+  logic load_ready;
   logic load_valid;
   logic load_issue;
   logic load_drop;
+  logic replay_match;
+  logic replay_check;
+  logic replay_hit;
+  logic replay_diverge;
   logic store_done;
   logic load_done;
 
@@ -110,8 +142,18 @@ module mln_store_buffer
   assign store_valid = has_verified && !issue_entry.load && !load_busy_q;
   assign store_issue = store_valid && axi_sb_wr_ready_i;
 
-  assign load_valid = load_request_q && ctrl_sb_run_i && !cmp_sb_block_i;
+  assign load_ready = load_request_q && ctrl_sb_run_i && !cmp_sb_block_i;
+  assign load_valid = load_ready && !(ROLLBACK_EN && replay_q.valid);
   assign load_issue = load_valid && arb_sb_grant_i;
+
+  // After a restart the first device load is checked against the slot. The
+  // same address and size take the slot's answer with no bus read. Any other
+  // load frees the slot and issues from the next cycle.
+  assign replay_match   = (load_addr_q == replay_q.addr) && (load_size_q == replay_q.size);
+  assign replay_check   = ROLLBACK_EN && load_ready && replay_q.valid && replay_restart_q
+      && !replay_answered_q;
+  assign replay_hit     = replay_check && replay_match;
+  assign replay_diverge = replay_check && !replay_match;
 
   // A verified load may only leave in RUN. Outside RUN it is dropped once it
   // reaches the head, which frees the stores behind it, so a drain never
@@ -178,8 +220,8 @@ module mln_store_buffer
         head_q                  <= head_q + 1'b1;
       end
 
-      // Drop a load at the head
-      if (load_drop) begin
+      // Drop a load at the head, or answer it from the replay slot
+      if (load_drop || replay_hit) begin
         entry_q[head_idx].state <= SB_FREE;
         head_q                  <= head_q + 1'b1;
         issue_q                 <= issue_q + 1'b1;
@@ -223,17 +265,15 @@ module mln_store_buffer
   // next cycle's request: a verified load at the issue pointer with no older
   // store left. A fence drops it, and so does its own grant. A store issued in
   // this cycle is still unanswered in the next, so it needs no term here.
-  logic                   load_request_d;
-  logic                   next_has_verified;
-  logic                   next_issue_is_head;
-  mln_size_e              load_size_q;
-  logic      [ADDR_W-1:0] load_addr_q;
+  logic load_request_d;
+  logic next_has_verified;
+  logic next_issue_is_head;
 
   assign next_has_verified = issue_q != (verify_q + SB_PTR_W'(verify));
   assign next_issue_is_head = issue_q == (head_q + SB_PTR_W'(store_done || load_done));
 
-  assign load_request_d = !ctrl_sb_fence_i && !load_issue && !load_drop && next_has_verified &&
-                          next_issue_is_head && issue_entry.load;
+  assign load_request_d = !ctrl_sb_fence_i && !load_issue && !load_drop && !replay_hit
+      && next_has_verified && next_issue_is_head && issue_entry.load;
 
   // Address and size are taken when the load is verified, off the issue
   // pointer's read. Only one load waits verified at a time, since nothing
@@ -291,10 +331,13 @@ module mln_store_buffer
     if (!rst_ni) begin
       load_rsp_q <= '0;
     end else begin
-      load_rsp_q.valid <= load_done;
+      load_rsp_q.valid <= load_done || replay_hit;
       if (load_done) begin
         load_rsp_q.error <= load_error;
         load_rsp_q.data  <= load_data;
+      end else if (replay_hit) begin
+        load_rsp_q.error <= replay_q.error;
+        load_rsp_q.data  <= replay_q.data;
       end
     end
   end
@@ -305,28 +348,23 @@ module mln_store_buffer
   // Replay slot
   // ==========================================================================
 
-  // Kept for the rollback build, which answers a replayed device load from
-  // the slot. Here the pair clear always empties it before it could be used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  typedef struct packed {
-    logic              valid;
-    logic              pc_known;
-    logic [XLEN-1:0]   pc;
-    mln_size_e         size;
-    logic [ADDR_W-1:0] addr;
-    logic              error;
-    logic [XLEN-1:0]   data;
-  } mln_replay_slot_t;
+  logic                  last_pc_known_q;
+  logic       [XLEN-1:0] last_next_pc_q;
+  logic                  commit_final;
+  logic                  commit_at_slot;
+  logic                  replay_waiting;
+  logic                  replay_free;
 
-  mln_replay_slot_t            replay_q;
-  logic                        last_pc_known_q;
-  logic             [XLEN-1:0] last_next_pc_q;
-  logic                        commit_final;
-  logic                        replay_free;
-
-  assign commit_final = cmp_sb_retire_i.valid && cmp_sb_retire_i.last;
-  assign replay_free  = replay_q.valid && commit_final
+  assign commit_final   = cmp_sb_retire_i.valid && cmp_sb_retire_i.last;
+  assign commit_at_slot = replay_q.valid && commit_final
       && (!replay_q.pc_known || (cmp_sb_retire_i.pc == replay_q.pc));
+
+  // A commit at the slot's PC before the replayed load was answered (a fetch
+  // error at that PC) must not free the slot, or the load would be read a
+  // second time. The pair is held instead.
+  assign replay_waiting         = ROLLBACK_EN && replay_restart_q && !replay_answered_q;
+  assign replay_free            = commit_at_slot && !replay_waiting;
+  assign sb_ctrl_replay_fault_o = commit_at_slot && replay_waiting;
 
   // Next PC of the last compared instruction
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,7 +394,7 @@ module mln_store_buffer
         replay_q.addr     <= issue_entry.addr;
         replay_q.error    <= 1'b0;
         replay_q.data     <= '0;
-      end else if (replay_free) begin
+      end else if (replay_free || replay_diverge) begin
         replay_q.valid <= 1'b0;
       end
       if (load_done) begin
@@ -365,24 +403,48 @@ module mln_store_buffer
       end
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Each restore arms a held slot again, also one that already answered
+  // before the latest mismatch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_restart_q  <= 1'b0;
+      replay_answered_q <= 1'b0;
+    end else if (!ROLLBACK_EN || ctrl_sb_clear_i) begin
+      replay_restart_q  <= 1'b0;
+      replay_answered_q <= 1'b0;
+    end else if (load_issue || replay_free || replay_diverge) begin
+      replay_restart_q  <= 1'b0;
+      replay_answered_q <= 1'b0;
+    end else if (ctrl_sb_restore_i && replay_q.valid) begin
+      replay_restart_q  <= 1'b1;
+      replay_answered_q <= 1'b0;
+    end else if (replay_hit) begin
+      replay_answered_q <= 1'b1;
+    end
+  end
+
+  assign sb_core_irq_defer_o = replay_restart_q;
 
   // ==========================================================================
   // Events
   // ==========================================================================
 
-  // A store error and a load beat never meet, because stores hold while a
-  // load is out. The address is registered every cycle and gated at the
+  // A store error, a load beat and a diverging replay never meet, because
+  // stores hold while a load is out and a load is checked against the slot
+  // only at the head with nothing issued. The address is registered every cycle and gated at the
   // output, so the response decode, which comes late from the R and B
   // channels, drives only the valid and kind flops.
   logic                    store_error_event;
   logic                    load_error_event;
+  logic                    diverge_event;
   logic                    event_valid_q;
   mln_event_e              event_kind_q;
   logic       [ADDR_W-1:0] event_addr_q;
 
   assign store_error_event = store_done && axi_sb_wr_rsp_i.resp[1];
   assign load_error_event  = load_done && load_error;
+  assign diverge_event     = replay_diverge;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,8 +452,14 @@ module mln_store_buffer
       event_kind_q  <= EVT_NONE;
       event_addr_q  <= '0;
     end else begin
-      event_valid_q <= store_error_event || load_error_event;
-      event_kind_q  <= store_error_event ? EVT_STORE_ERROR : EVT_LOAD_ERROR;
+      event_valid_q <= store_error_event || load_error_event || diverge_event;
+      if (store_error_event) begin
+        event_kind_q <= EVT_STORE_ERROR;
+      end else if (load_error_event) begin
+        event_kind_q <= EVT_LOAD_ERROR;
+      end else begin
+        event_kind_q <= EVT_REPLAY_DIVERGE;
+      end
       event_addr_q  <= head_entry.addr;
     end
   end

@@ -8,7 +8,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module mln_store_buffer_checker
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b0
+) (
   input logic                         clk_i,
   input logic                         rst_ni,
   input logic                         ctrl_sb_run_i,
@@ -30,7 +32,17 @@ module mln_store_buffer_checker
   input logic          [  SB_IDX_W:0] tail_q,
   input logic                         load_busy_q,
   input logic                         store_done,
-  input logic                         load_done
+  input logic                         load_done,
+  input mln_retire_t                  cmp_sb_retire_i,
+  input logic                         replay_valid,
+  input logic                         replay_pc_known,
+  input logic          [    XLEN-1:0] replay_pc,
+  input logic                         replay_restart_q,
+  input logic                         replay_answered_q,
+  input logic                         replay_hit,
+  input logic                         replay_diverge,
+  input logic                         sb_core_irq_defer_o,
+  input logic                         sb_ctrl_replay_fault_o
 );
 
   // Properties are laid out by hand
@@ -121,10 +133,11 @@ module mln_store_buffer_checker
         && (entry_q[issue_idx].state == SB_VERIFIED) && entry_q[issue_idx].load)
   else $error("device load requested outside RUN, after a mismatch, unverified or ahead of a store");
 
-  // The request is registered, so check it against the entry in both ways
+  // The request is registered, so check it against the entry in both ways.
+  // With rollback a held replay slot answers the load or holds it back.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctrl_sb_run_i && !cmp_sb_block_i && (issue_q == head_q) && (issue_q != verify_q)
-        && entry_q[issue_idx].load |-> sb_arb_rd_req_o.valid)
+        && entry_q[issue_idx].load && !(ROLLBACK_EN && replay_valid) |-> sb_arb_rd_req_o.valid)
   else $error("verified device load at the head not requested");
 
   // Outside RUN a verified load at the head is dropped at once
@@ -228,6 +241,51 @@ module mln_store_buffer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !load_not_youngest)
   else $error("device load entry is not the youngest");
+
+  // ==========================================================================
+  // Replay slot
+  // ==========================================================================
+
+  logic commit_final;
+
+  assign commit_final = cmp_sb_retire_i.valid && cmp_sb_retire_i.last;
+
+  // Freed only by its own instruction, a diverging load or the pair clear
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(replay_valid) && !replay_valid |-> $past(ctrl_sb_clear_i) || $past(replay_diverge)
+        || ($past(commit_final) && (!$past(replay_pc_known) || ($past(cmp_sb_retire_i.pc) == $past(replay_pc)))))
+  else $error("replay slot freed by another instruction");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_ctrl_replay_fault_o |-> ROLLBACK_EN && replay_restart_q && !replay_answered_q && commit_final)
+  else $error("replay fault outside a restart");
+
+  if (ROLLBACK_EN) begin : g_replay
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sb_arb_rd_req_o.valid |-> !replay_valid)
+    else $error("device load requested while the replay slot holds a load");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_hit || replay_diverge |-> ctrl_sb_run_i && !cmp_sb_block_i && (issue_q == head_q)
+          && (issue_q != verify_q) && entry_q[issue_idx].load && !load_busy_q && replay_restart_q)
+    else $error("replay slot checked against an entry that is not a verified load at the head");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_hit |-> !arb_sb_grant_i)
+    else $error("device load granted while the replay slot answers it");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sb_core_irq_defer_o |-> replay_valid)
+    else $error("interrupts deferred with the replay slot empty");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_answered_q |-> replay_restart_q)
+    else $error("replay answer flag outside a restart");
+  end else begin : g_no_replay
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !sb_core_irq_defer_o && !replay_hit && !replay_diverge && !replay_restart_q)
+    else $error("replay slot active without rollback");
+  end
 
   // verilog_format: on
 

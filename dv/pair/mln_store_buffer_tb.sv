@@ -2,8 +2,12 @@
 // mln_store_buffer_tb.sv : store buffer order, errors, loads and fences
 // ============================================================================
 
-module mln_store_buffer_tb;
+module mln_store_buffer_tb
   import mln_pkg::*;
+#(
+  parameter bit ROLLBACK_EN = 1'b0,
+  parameter bit SCRUBBER_EN = 1'b0
+);
 
   // ==========================================================================
   // Settings
@@ -53,30 +57,38 @@ module mln_store_buffer_tb;
   logic          grant;
   mln_rd_rsp_t   rd_rsp;
   mln_event_t    event_out;
+  logic          restore;
+  logic          replay_fault;
+  logic          irq_defer;
 
   mln_store_buffer_binds u_binds ();
 
-  mln_store_buffer u_dut (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .cfg_i             (cfg),
-    .ctrl_sb_run_i     (run),
-    .ctrl_sb_fence_i   (fence),
-    .ctrl_sb_clear_i   (clear),
-    .cmp_sb_block_i    (block),
-    .sb_ctrl_busy_o    (busy),
-    .core_sb_req_i     (request),
-    .sb_core_ready_o   (ready),
-    .sb_core_load_rsp_o(load_rsp),
-    .cmp_sb_verify_i   (verify),
-    .cmp_sb_retire_i   (retire),
-    .sb_axi_wr_req_o   (wr_req),
-    .axi_sb_wr_ready_i (wr_ready),
-    .axi_sb_wr_rsp_i   (wr_rsp),
-    .sb_arb_rd_req_o   (rd_req),
-    .arb_sb_grant_i    (grant),
-    .axi_sb_rd_rsp_i   (rd_rsp),
-    .sb_fcu_event_o    (event_out)
+  mln_store_buffer #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_dut (
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .cfg_i                 (cfg),
+    .ctrl_sb_run_i         (run),
+    .ctrl_sb_fence_i       (fence),
+    .ctrl_sb_clear_i       (clear),
+    .ctrl_sb_restore_i     (restore),
+    .cmp_sb_block_i        (block),
+    .sb_ctrl_busy_o        (busy),
+    .sb_ctrl_replay_fault_o(replay_fault),
+    .core_sb_req_i         (request),
+    .sb_core_ready_o       (ready),
+    .sb_core_load_rsp_o    (load_rsp),
+    .sb_core_irq_defer_o   (irq_defer),
+    .cmp_sb_verify_i       (verify),
+    .cmp_sb_retire_i       (retire),
+    .sb_axi_wr_req_o       (wr_req),
+    .axi_sb_wr_ready_i     (wr_ready),
+    .axi_sb_wr_rsp_i       (wr_rsp),
+    .sb_arb_rd_req_o       (rd_req),
+    .arb_sb_grant_i        (grant),
+    .axi_sb_rd_rsp_i       (rd_rsp),
+    .sb_fcu_event_o        (event_out)
   );
 
   // ==========================================================================
@@ -122,6 +134,8 @@ module mln_store_buffer_tb;
     bit                answered;
     bit                error;
     logic [XLEN-1:0]   data;
+    bit                restart;
+    bit                replayed;
   } replay_model_t;
 
   replay_model_t            slot;
@@ -129,6 +143,11 @@ module mln_store_buffer_tb;
   logic          [XLEN-1:0] next_pc;
   longint                   load_retire_cycle;
   int unsigned              slots_freed;
+  int unsigned              restores;
+  int unsigned              replay_answers;
+  int unsigned              replay_error_answers;
+  int unsigned              replay_diverges;
+  int unsigned              replay_faults;
 
   int unsigned              errors;
   int unsigned              stores_done;
@@ -240,15 +259,22 @@ module mln_store_buffer_tb;
 
   // Drive, check the outputs against the model, then advance the model. The
   // pair-control part follows the controller: mismatch, fence, drain, clear.
+  // With rollback a mismatch drain ends in a few RESTORE cycles without a
+  // pair clear, and the core then presents the load of the replay slot again,
+  // another load or a store.
   typedef enum int unsigned {
     CTRL_RUN,
     CTRL_FENCE,
     CTRL_DRAIN,
-    CTRL_RESET
+    CTRL_RESET,
+    CTRL_RESTORE
   } ctrl_phase_e;
 
   ctrl_phase_e phase;
   int unsigned reset_left;
+  int unsigned restore_left;
+  bit          rollback_drain;
+  bit          replay_due;
   bit          force_load_behind_store;
   bit          allow_behind_load;
 
@@ -263,23 +289,46 @@ module mln_store_buffer_tb;
     bit         write_fire;
     bit         grant_fire;
     bit         drop_load;
+    bit         replay_ready;
+    bit         replay_check;
+    bit         replay_hit;
+    bit         replay_diverge;
+    bit         commit_at_slot;
+    bit         expect_fault;
+    bit         retire_pending;
     bus_reply_t reply;
 
     @(negedge clk);
 
     // Pair control
-    fence = 1'b0;
-    clear = 1'b0;
+    fence   = 1'b0;
+    clear   = 1'b0;
+    restore = 1'b0;
     unique case (phase)
       CTRL_FENCE: begin
         fence = 1'b1;
         phase = CTRL_DRAIN;
       end
       CTRL_DRAIN: begin
-        if (model.size() == 0) begin
+        if ((model.size() == 0) && ROLLBACK_EN && rollback_drain) begin
+          restore      = 1'b1;
+          phase        = CTRL_RESTORE;
+          restore_left = $urandom_range(0, 5);
+        end else if (model.size() == 0) begin
           clear      = 1'b1;
           phase      = CTRL_RESET;
           reset_left = $urandom_range(1, 16);
+        end
+      end
+      CTRL_RESTORE: begin
+        if (restore_left == 0) begin
+          phase      = CTRL_RUN;
+          latched    = 1'b0;
+          replay_due = slot.valid;
+          restores++;
+        end else begin
+          restore = 1'b1;
+          restore_left--;
         end
       end
       CTRL_RESET: begin
@@ -307,17 +356,24 @@ module mln_store_buffer_tb;
       end
     end
 
-    // The comparator blocks from the cycle of the mismatch until the clear
-    block  = latched || mismatch_now;
 
     // Final retire records: a store's in its compare cycle, a load's a few
-    // cycles after its answer
+    // cycles after its answer. With rollback the load's record itself can
+    // mismatch, which leaves its answer in the replay slot for the restart.
     retire = '0;
     if (verify && !model[oldest_unverified()].load) begin
       retire = final_record();
     end else if (run && !latched && !mismatch_now && (load_retire_cycle == longint'(cycle))) begin
-      retire = final_record();
+      if (ROLLBACK_EN && ($urandom_range(0, 99) < 30)) begin
+        mismatch_now = 1'b1;
+      end else begin
+        retire = final_record();
+      end
     end
+    retire_pending = load_retire_cycle >= longint'(cycle);
+
+    // The comparator blocks from the cycle of the mismatch until the clear
+    block  = latched || mismatch_now;
 
     // Core: a load only when no load is held, nothing while a load is held
     request   = '0;
@@ -328,9 +384,17 @@ module mln_store_buffer_tb;
       want_load = 1'b1;
     end
     if (run && !latched && !mismatch_now && ready && (!load_in_buffer || allow_behind_load)
-        && want_new) begin
+        && want_new && !(ROLLBACK_EN && retire_pending)) begin
       request  = random_request(want_load);
       allocate = 1'b1;
+      if (replay_due) begin
+        replay_due = 1'b0;
+        if ($urandom_range(0, 99) < 80) begin
+          request      = random_request(1'b1);
+          request.addr = slot.addr;
+          request.size = slot.size;
+        end
+      end
     end
 
     // Write channel
@@ -364,7 +428,18 @@ module mln_store_buffer_tb;
 
     front = oldest_unissued();
     expect_wr = (front >= 0) && model[front].verified && !model[front].load && !load_out;
-    expect_rd = (front == 0) && model[front].verified && model[front].load && run && !block;
+    replay_ready = (front == 0) && model[front].verified && model[front].load && run && !block;
+    expect_rd = replay_ready && !(ROLLBACK_EN && slot.valid);
+
+    // A restarted load meets the slot: the same address and size are answered
+    // from it, any other load frees it
+    replay_check = ROLLBACK_EN && replay_ready && slot.valid && slot.restart && !slot.replayed;
+    replay_hit = replay_check && (model[0].addr == slot.addr) && (model[0].size == slot.size);
+    replay_diverge = replay_check && !replay_hit;
+
+    // A commit at the slot's PC before the restarted load was answered
+    commit_at_slot = retire.valid && slot.valid && (!slot.pc_known || (retire.pc == slot.pc));
+    expect_fault = ROLLBACK_EN && commit_at_slot && slot.restart && !slot.replayed;
 
     // Outside RUN a verified load is dropped once it is the oldest entry
     drop_load = !run && (model.size() != 0) && model[0].load && model[0].verified
@@ -400,6 +475,10 @@ module mln_store_buffer_tb;
     end
     if (event_out !== expected_event)
       fail($sformatf("event %p, expected %p", event_out, expected_event));
+    if (replay_fault !== expect_fault)
+      fail($sformatf("replay fault %0b, expected %0b", replay_fault, expect_fault));
+    if (irq_defer !== (ROLLBACK_EN && slot.restart))
+      fail($sformatf("irq_defer %0b, expected %0b", irq_defer, ROLLBACK_EN && slot.restart));
     if (model.size() == SB_DEPTH) full_cycles++;
 
     if (u_dut.replay_q.valid !== slot.valid) begin
@@ -455,6 +534,8 @@ module mln_store_buffer_tb;
       slot.size           = model[front].size;
       slot.addr           = model[front].addr;
       slot.answered       = 1'b0;
+      slot.restart        = 1'b0;
+      slot.replayed       = 1'b0;
       reply.due           = cycle + $urandom_range(1, 20);
       reply.resp          = ($urandom_range(0, 5) == 0) ? 2'($urandom_range(1, 3)) : AXI_RESP_OKAY;
       reply.data          = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -499,6 +580,27 @@ module mln_store_buffer_tb;
       void'(model.pop_front());
     end
 
+    if (replay_hit) begin
+      expected_load_rsp.valid = 1'b1;
+      expected_load_rsp.error = slot.error;
+      expected_load_rsp.data  = slot.data;
+      slot.replayed           = 1'b1;
+      load_retire_cycle       = longint'(cycle) + longint'($urandom_range(2, 5));
+      load_in_buffer          = 1'b0;
+      replay_answers++;
+      if (slot.error) replay_error_answers++;
+      void'(model.pop_front());
+    end
+
+    if (replay_diverge) begin
+      expected_event.valid = 1'b1;
+      expected_event.kind  = EVT_REPLAY_DIVERGE;
+      expected_event.addr  = model[0].addr;
+      slot.valid           = 1'b0;
+      slot.restart         = 1'b0;
+      replay_diverges++;
+    end
+
     if (verify) begin
       for (int index = 0; index < model.size(); index++) begin
         if (!model[index].verified) begin
@@ -536,26 +638,37 @@ module mln_store_buffer_tb;
     end
 
     if (retire.valid) begin
-      if (slot.valid && !(grant_fire && expect_rd) && (!slot.pc_known || (retire.pc == slot.pc))) begin
-        slot.valid = 1'b0;
+      if (expect_fault) begin
+        replay_faults++;
+      end else if (commit_at_slot && !(grant_fire && expect_rd)) begin
+        slot.valid   = 1'b0;
+        slot.restart = 1'b0;
         slots_freed++;
       end
       pc_known = 1'b1;
       next_pc  = retire.next_pc;
     end
 
+    if (restore && slot.valid) begin
+      slot.restart  = 1'b1;
+      slot.replayed = 1'b0;
+    end
+
     if (clear) begin
-      slot.valid = 1'b0;
-      pc_known   = 1'b0;
+      slot.valid   = 1'b0;
+      slot.restart = 1'b0;
+      pc_known     = 1'b0;
     end
 
     if (mismatch_now) begin
       latched = 1'b1;
     end
 
-    // Mismatch or a random software reset starts the fence next cycle
-    if ((phase == CTRL_RUN) && (latched || ($urandom_range(0, 1999) == 0))) begin
-      phase = CTRL_FENCE;
+    // A mismatch, a random software reset or a replay fault, which holds the
+    // pair until software resets it, starts the fence next cycle
+    if ((phase == CTRL_RUN) && (latched || expect_fault || ($urandom_range(0, 1999) == 0))) begin
+      phase          = CTRL_FENCE;
+      rollback_drain = latched && !expect_fault;
       fences++;
     end
   endtask
@@ -587,6 +700,16 @@ module mln_store_buffer_tb;
     next_pc                 = '0;
     load_retire_cycle       = -1;
     slots_freed             = 0;
+    restores                = 0;
+    replay_answers          = 0;
+    replay_error_answers    = 0;
+    replay_diverges         = 0;
+    replay_faults           = 0;
+    rollback_drain          = 1'b0;
+    replay_due              = 1'b0;
+    restore                 = 1'b0;
+    slot.restart            = 1'b0;
+    slot.replayed           = 1'b0;
     expected_event          = '0;
     phase                   = CTRL_RUN;
     force_load_behind_store = 1'b0;
@@ -684,6 +807,12 @@ module mln_store_buffer_tb;
              dropped_entries, dropped_loads, slots_freed);
     $display("%0d stores written behind dropped loads, %0d EXOKAY load answers",
              stores_behind_drops, load_exokay);
+    $display("%0d restores, %0d loads answered from the replay slot (%0d with an error), %0d diverged, %0d replay faults",
+             restores, replay_answers, replay_error_answers, replay_diverges, replay_faults);
+    if (ROLLBACK_EN && ((restores < 50) || (replay_answers < 20) || (replay_error_answers < 2)
+                        || (replay_diverges < 2) || (replay_faults < 2))) begin
+      fail("weak run: too few restores, replayed loads, divergences or replay faults");
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;

@@ -4,7 +4,9 @@
 
 module mln_store_buffer_props
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b0
+) (
   input logic                         clk_i,
   input logic                         rst_ni,
   input logic                         ctrl_sb_run_i,
@@ -19,7 +21,12 @@ module mln_store_buffer_props
   input logic          [  SB_IDX_W:0] issue_q,
   input logic          [  SB_IDX_W:0] verify_q,
   input logic          [  SB_IDX_W:0] tail_q,
-  input logic                         load_busy_q
+  input logic                         load_busy_q,
+  input logic                         replay_valid,
+  input logic                         replay_restart_q,
+  input logic                         replay_answered_q,
+  input logic                         replay_hit,
+  input logic                         sb_core_irq_defer_o
 );
 
   // ==========================================================================
@@ -146,6 +153,34 @@ module mln_store_buffer_props
         end
       end
       assert (newly_verified <= 1);
+    end
+  end
+
+  // ==========================================================================
+  // Replay slot
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_ni) begin
+      // A restart arms only a held slot, and the answer comes after the arm
+      if (replay_answered_q) begin
+        assert (replay_restart_q);
+      end
+      if (replay_restart_q) begin
+        assert (ROLLBACK_EN && replay_valid);
+      end
+      if (sb_core_irq_defer_o) begin
+        assert (replay_restart_q);
+      end
+
+      // No bus read while the slot holds a load, and none for a load that
+      // the slot answers
+      if (ROLLBACK_EN && sb_arb_rd_req_o.valid) begin
+        assert (!replay_valid);
+      end
+      if (replay_hit) begin
+        assert (ROLLBACK_EN && !sb_arb_rd_req_o.valid && !load_busy_q);
+      end
     end
   end
 
