@@ -12,9 +12,7 @@ module mln_dcls_top
   input  logic                                        rst_ni,
 
   // Reset vector of each pair's cores, stable while the pair is in reset
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic          [NUM_PAIRS-1:0][XLEN-1:0]      boot_addr_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cores, indexed by pair and role
   input  mln_core_out_t [NUM_PAIRS-1:0][NUM_ROLES-1:0] core_dcls_i,
@@ -98,10 +96,13 @@ module mln_dcls_top
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
     mln_pair #(
-      .PAIR_ID (p)
+      .PAIR_ID     (p),
+      .ROLLBACK_EN (ROLLBACK_EN),
+      .SCRUBBER_EN (SCRUBBER_EN)
     ) u_pair (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
+      .boot_addr_i           (boot_addr_i[p]),
       .core_pair_i           (core_dcls_i[p]),
       .pair_core_o           (dcls_core_o[p]),
       .pair_trace_o          (dcls_trace_o[p]),

@@ -6,10 +6,16 @@ module mln_pair
   import mln_pkg::*;
 #(
   parameter int unsigned PAIR_ID     = 0,
-  parameter bit          ROLLBACK_EN = 1'b0
+  parameter bit          ROLLBACK_EN = 1'b0,
+  parameter bit          SCRUBBER_EN = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
+
+  // Reset vector, read by the golden file only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [XLEN-1:0] boot_addr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cores
   input  mln_core_out_t [NUM_ROLES-1:0] core_pair_i,
@@ -43,27 +49,37 @@ module mln_pair
   // Pair control
   // ==========================================================================
 
-  logic             ctrl_run;
-  logic             ctrl_fence;
-  logic             ctrl_clear;
-  mln_event_t       ctrl_fcu_event;
+  logic                   ctrl_run;
+  logic                   ctrl_fence;
+  logic                   ctrl_clear;
+  logic                   ctrl_restore;
+  mln_event_t             ctrl_fcu_event;
 
-  logic             cmp_mismatch;
-  logic       [2:0] cmp_mask;
-  logic             cmp_block;
-  logic             cmp_read_block;
-  logic             icache_ctrl_busy;
-  logic             sb_ctrl_busy;
-  logic             cq_empty;
-  logic             icache_ctrl_token_take;
-  logic             cmp_commit;
-  logic             sb_ctrl_replay_fault;
-  logic             ctrl_restore;
+  logic                   cmp_mismatch;
+  logic             [2:0] cmp_mask;
+  logic                   cmp_block;
+  logic                   cmp_read_block;
+  logic                   cmp_commit;
+  logic                   icache_ctrl_busy;
+  logic                   sb_ctrl_busy;
+  logic                   sb_ctrl_replay_fault;
+  logic                   cq_empty;
+  logic                   icache_ctrl_token_take;
 
-  // The golden file command has no reader until it is built
+  // The golden file and the scrubber each read some of these links only in
+  // the builds that contain them
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             ctrl_golden_init;
+  logic                   ctrl_golden_init;
+  mln_golden_scrub_req_t  scrub_golden_req;
+  logic                   golden_scrub_ack;
+  mln_event_t             golden_scrub_event;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                   golden_ctrl_init_done;
+  mln_restore_t           golden_core_restore;
+  mln_golden_error_t      golden_ctrl_error;
+  logic                   golden_ctrl_unusable;
+  logic                   scrub_ctrl_sweep_done;
 
   assign icache_ctrl_token_take = pair_arb_token_take_o != '0;
 
@@ -84,13 +100,13 @@ module mln_pair
     .sb_ctrl_busy_i            (sb_ctrl_busy),
     .cq_ctrl_empty_i           (cq_empty),
     .cmp_ctrl_commit_i         (cmp_commit),
-    .golden_ctrl_init_done_i   (1'b1),
-    .golden_ctrl_restore_last_i(1'b0),
-    .golden_ctrl_error_i       ('0),
-    .golden_ctrl_unusable_i    (1'b0),
+    .golden_ctrl_init_done_i   (golden_ctrl_init_done),
+    .golden_ctrl_restore_last_i(golden_core_restore.valid && golden_core_restore.last),
+    .golden_ctrl_error_i       (golden_ctrl_error),
+    .golden_ctrl_unusable_i    (golden_ctrl_unusable),
     .ctrl_golden_init_o        (ctrl_golden_init),
     .ctrl_golden_restore_o     (ctrl_restore),
-    .scrub_ctrl_sweep_done_i   (1'b0),
+    .scrub_ctrl_sweep_done_i   (scrub_ctrl_sweep_done),
     .ctrl_run_o                (ctrl_run),
     .ctrl_fence_o              (ctrl_fence),
     .ctrl_clear_o              (ctrl_clear),
@@ -134,6 +150,8 @@ module mln_pair
     main_in.data_ready      = sb_core_ready && port_open;
     main_in.load_rsp        = sb_core_load_rsp;
     main_in.load_rsp.valid  = sb_core_load_rsp.valid && ctrl_run;
+    main_in.restore         = golden_core_restore;
+    main_in.restore.valid   = golden_core_restore.valid && ctrl_restore;
     main_in.irq_defer       = sb_core_irq_defer;
   end
 
@@ -178,6 +196,9 @@ module mln_pair
   logic        cmp_data_verified;
   mln_retire_t cmp_retire;
 
+  // A rollback has no pair clear, so the comparator is also cleared in every
+  // cycle of RESTORE. That releases the mismatch latch before the cores run.
+
   // Compared fetches have no user without rollback
   /* verilator lint_off UNUSEDSIGNAL */
   logic        cmp_fetch_verified;
@@ -188,7 +209,7 @@ module mln_pair
     .rst_ni                 (rst_ni),
     .ctrl_cmp_run_i         (ctrl_run),
     .ctrl_cmp_fence_i       (ctrl_fence),
-    .ctrl_cmp_clear_i       (ctrl_clear),
+    .ctrl_cmp_clear_i       (ctrl_clear || ctrl_restore),
     .core_cmp_main_i        (core_main),
     .core_cmp_shadow_i      (core_shadow),
     .pair_cmp_fetch_accept_i(fetch_accept),
@@ -261,8 +282,9 @@ module mln_pair
   mln_event_t                   icache_fcu_fetch_event;
   mln_event_t                   icache_fcu_fill_event;
   mln_event_t                   icache_fcu_scrub_event;
+  mln_scrub_req_t               scrub_icache_req;
 
-  // The scrubber port is idle until the scrubber is built
+  // Without the scrubber the acknowledge has no reader
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         icache_scrub_ack;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -285,12 +307,72 @@ module mln_pair
     .arb_icache_grant_i      (arb_pair_grant_i[FILL_SLOTS-1:0]),
     .axi_icache_rd_rsp_i     (axi_pair_rd_rsp_i),
     .icache_arb_token_take_o (pair_arb_token_take_o),
-    .scrub_icache_req_i      ('0),
+    .scrub_icache_req_i      (scrub_icache_req),
     .icache_scrub_ack_o      (icache_scrub_ack),
     .icache_fcu_fetch_event_o(icache_fcu_fetch_event),
     .icache_fcu_fill_event_o (icache_fcu_fill_event),
     .icache_fcu_scrub_event_o(icache_fcu_scrub_event)
   );
+
+  // ==========================================================================
+  // Golden file
+  // ==========================================================================
+
+  if (ROLLBACK_EN) begin : g_golden
+    mln_golden_file u_golden_file (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .boot_golden_pc_i       (boot_addr_i),
+      .ctrl_golden_init_i     (ctrl_golden_init),
+      .golden_ctrl_init_done_o(golden_ctrl_init_done),
+      .ctrl_golden_restore_i  (ctrl_restore),
+      .golden_core_restore_o  (golden_core_restore),
+      .golden_ctrl_error_o    (golden_ctrl_error),
+      .golden_ctrl_unusable_o (golden_ctrl_unusable),
+      .cq_golden_commit_i     (pair_trace_o),
+      .scrub_golden_req_i     (scrub_golden_req),
+      .golden_scrub_ack_o     (golden_scrub_ack),
+      .golden_scrub_event_o   (golden_scrub_event)
+    );
+  end else begin : g_no_golden
+    assign golden_ctrl_init_done = 1'b1;
+    assign golden_core_restore   = '0;
+    assign golden_ctrl_error     = '0;
+    assign golden_ctrl_unusable  = 1'b0;
+    assign golden_scrub_ack      = 1'b0;
+    assign golden_scrub_event    = '0;
+  end
+
+  // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  mln_event_t scrub_fcu_event;
+
+  if (SCRUBBER_EN) begin : g_scrubber
+    mln_scrubber #(
+      .GOLDEN_EN(ROLLBACK_EN)
+    ) u_scrubber (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg_i),
+      .ctrl_scrub_clear_i     (ctrl_clear),
+      .ctrl_scrub_pause_i     (ctrl_restore),
+      .scrub_icache_req_o     (scrub_icache_req),
+      .icache_scrub_ack_i     (icache_scrub_ack),
+      .icache_scrub_event_i   (icache_fcu_scrub_event),
+      .scrub_golden_req_o     (scrub_golden_req),
+      .golden_scrub_ack_i     (golden_scrub_ack),
+      .golden_scrub_event_i   (golden_scrub_event),
+      .scrub_fcu_event_o      (scrub_fcu_event),
+      .scrub_ctrl_sweep_done_o(scrub_ctrl_sweep_done)
+    );
+  end else begin : g_no_scrubber
+    assign scrub_icache_req      = '0;
+    assign scrub_golden_req      = '0;
+    assign scrub_fcu_event       = icache_fcu_scrub_event;
+    assign scrub_ctrl_sweep_done = 1'b0;
+  end
 
   // ==========================================================================
   // Read requests
@@ -321,7 +403,7 @@ module mln_pair
     pair_fcu_event_o[EVT_SRC_FILL]  = icache_fcu_fill_event;
     pair_fcu_event_o[EVT_SRC_STORE] = sb_fcu_event;
     pair_fcu_event_o[EVT_SRC_CTRL]  = ctrl_fcu_event;
-    pair_fcu_event_o[EVT_SRC_SCRUB] = icache_fcu_scrub_event;
+    pair_fcu_event_o[EVT_SRC_SCRUB] = scrub_fcu_event;
   end
 
 endmodule

@@ -8,13 +8,16 @@
 /* verilator lint_off SYNCASYNCNET */
 module mln_pair_checker
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b0
+) (
   input logic                          clk_i,
   input logic                          rst_ni,
   input mln_core_out_t [NUM_ROLES-1:0] core_pair_i,
   input mln_core_in_t  [NUM_ROLES-1:0] pair_core_o,
   input mln_rd_req_t   [ RD_SRC_N-1:0] pair_arb_rd_req_o,
   input logic                          ctrl_run,
+  input logic                          ctrl_restore,
   input logic                          cmp_mismatch,
   input logic                          cmp_block,
   input mln_retire_t                   cmp_retire,
@@ -64,8 +67,22 @@ module mln_pair_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !ctrl_run |-> !main_in.fetch_ready && !main_in.data_ready && !main_in.fetch_rsp.valid
-        && !main_in.load_rsp.valid && !main_in.restore.valid)
+        && !main_in.load_rsp.valid)
   else $error("main core port active while the pair is in reset");
+
+  // Restore words reach the core only in RESTORE, and the final one is
+  // followed by the release
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    main_in.restore.valid |-> ROLLBACK_EN && ctrl_restore && !main_in.rst_n)
+  else $error("restore word outside RESTORE");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    main_in.restore.valid && main_in.restore.last |=> main_in.rst_n)
+  else $error("main core not released in the cycle after the final restore word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ROLLBACK_EN |-> !main_in.irq_defer)
+  else $error("interrupts deferred without rollback");
 
   for (genvar source = 0; source < RD_SRC_N; source++) begin : g_read
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,13 +9,16 @@ module mln_pair_binds;
   mln_store_buffer_binds u_store_buffer_binds ();
   mln_pair_ctrl_binds u_pair_ctrl_binds ();
 
-  bind mln_pair mln_pair_checker u_checker (
+  bind mln_pair mln_pair_checker #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_checker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .core_pair_i      (core_pair_i),
     .pair_core_o      (pair_core_o),
     .pair_arb_rd_req_o(pair_arb_rd_req_o),
     .ctrl_run         (ctrl_run),
+    .ctrl_restore     (ctrl_restore),
     .cmp_mismatch     (cmp_mismatch),
     .cmp_block        (cmp_block),
     .cmp_retire       (cmp_retire),

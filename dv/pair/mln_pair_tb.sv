@@ -60,6 +60,7 @@ module mln_pair_tb;
   ) u_dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
+    .boot_addr_i          ('0),
     .core_pair_i          (core_pair),
     .pair_core_o          (pair_core),
     .pair_trace_o         (trace),

@@ -38,6 +38,7 @@ module mln_pair_fence_formal
   ) u_pair (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .boot_addr_i          ('0),
     .core_pair_i          (core_pair_i),
     .pair_core_o          (pair_core),
     .pair_trace_o         (pair_trace),
