@@ -1076,7 +1076,7 @@ Offset  Name                Access  Fields                                      
 0x020   ``ARB_WEIGHT``      RW      [4p+2:4p] weight of pair p, 1 to 4                  0x00001111
 0x024   ``BUCKET``          RW      [3:0] depth D, 1 to 15, [31:16] refill period P,    0x01000008
                                     1 to 65535
-0x028   ``RETRY_WINDOW``    RW      [15:0] K                                            0x00000040
+0x028   ``RETRY_WINDOW``    RW      [15:0] K, 0 to 65535                                0x00000040
 0x02C   ``SCRUB_INTERVAL``  RW      [15:0] N, 1 to 65535                                0x00000040
 ======  ==================  ======  ==================================================  ===============
 
@@ -1101,7 +1101,7 @@ Offset  Name                Access  Fields                                      
 ======  ==================  ======  ==========================================================  ======
 0x00    ``PAIR_CTRL``       RW      [0] RESET, write 1 to start a pair reset, reads 0,          0
                                     [1] HOLD, [2] CLR_COUNTERS, write 1 to clear the pair's
-                                    counters and lost count, reads 0
+                                    event counters, lost count and recovery counts, reads 0
 0x04    ``PAIR_STATUS``     RO      [2:0] state, [5:4] retry count, [8] demoted, [15:12]        (1)
                                     tokens, [16] golden unusable, [17] irq_error,
                                     [18] irq_fatal
@@ -1111,13 +1111,26 @@ Offset  Name                Access  Fields                                      
 0x10    ``RECORD_W1``       RO      head record address [31:0]                                  0
 0x14    ``RECORD_W2``       RO      [7:0] head record address [39:32]                           0
 0x18    ``RECORD_POP``      WO      write any value to remove the head record                   0
+0x1C    ``RECOVERY``        RO      [7:0] rollbacks started, [15:8] restores completed,         0
+                                    [31:16] scrubber sweeps completed
 0x20    ``COUNTER_k``       RO      at 0x20 + 4k for k = 0 to 7: [15:0] counter of event        0
                                     type 2k, [31:16] counter of type 2k + 1
 ======  ==================  ======  ==========================================================  ======
 
 (1) Just after a block reset ``PAIR_STATUS`` reads 0x00008000 (state RESET,
-eight tokens). Offset 0x1C and everything from 0x200 up are unmapped, as are
-0x008, 0x00C and 0x030 to 0x0FC. A pop of an empty queue has no effect.
+eight tokens). Everything from 0x200 up is unmapped, as are 0x008, 0x00C and
+0x030 to 0x0FC. A pop of an empty queue has no effect.
+
+``RECOVERY`` counts the recoveries of the pair. A rollback is counted when the
+pair enters RESTORE, and a restore when the pair leaves RESTORE for RUN, so a
+restore that ends in HELD is not counted. A sweep is counted when the
+scrubber completes a sweep (section 9). Each field saturates at its largest
+value (255, 255 and 65535). A count made in cycle e is visible in the register
+from cycle e+1. ``PAIR_CTRL.CLR_COUNTERS`` clears the three fields, and a
+rollback, restore or sweep in the cycle in which the clear acts is counted
+after it. A pair reset leaves the fields unchanged. The rollback and restore
+counts stay zero without the rollback build, and the sweep count stays zero
+without the scrubber build.
 
 12  Resets
 ==========
