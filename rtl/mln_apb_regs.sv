@@ -73,6 +73,7 @@ module mln_apb_regs
   localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_W1     = 6'h10;
   localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_W2     = 6'h14;
   localparam logic [PAIR_OFFSET_W-1:0] REG_RECORD_POP    = 6'h18;
+  localparam logic [PAIR_OFFSET_W-1:0] REG_RECOVERY      = 6'h1C;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D4C_4E31;
 
@@ -136,6 +137,12 @@ module mln_apb_regs
     mln_event_e        kind;
   } mln_reg_record_w0_t;
 
+  typedef struct packed {
+    logic [15:0] sweeps;
+    logic [7:0]  restores;
+    logic [7:0]  rollbacks;
+  } mln_reg_recovery_t;
+
   // ==========================================================================
   // Transfer decode
   // ==========================================================================
@@ -170,6 +177,8 @@ module mln_apb_regs
   logic [NUM_PAIRS-1:0]               reset_req_q;
   logic [NUM_PAIRS-1:0]               pop_q;
   logic [NUM_PAIRS-1:0]               clear_q;
+
+  mln_reg_recovery_t [NUM_PAIRS-1:0] recovery_q;
 
   // ==========================================================================
   // Read mux and access checks
@@ -275,6 +284,7 @@ module mln_apb_regs
           REG_RECORD_W1:     read_data = head.addr[31:0];
           REG_RECORD_W2:     read_data = APB_DATA_W'(head.addr[ADDR_W-1:32]);
           REG_RECORD_POP:    writable = 1'b1;
+          REG_RECOVERY:      read_data = recovery_q[pair_sel];
           default:           mapped = 1'b0;
         endcase
       end
@@ -430,6 +440,46 @@ module mln_apb_regs
 
     assign regs_pair_ctrl_o[p].reset_req = reset_req_q[p];
     assign regs_pair_ctrl_o[p].hold      = hold_q[p];
+  end
+
+  // ==========================================================================
+  // Recovery counters
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_recovery
+    logic              rollback_pulse;
+    logic              restore_pulse;
+    logic              sweep_pulse;
+    mln_reg_recovery_t recovery_d;
+    logic              recovery_en;
+
+    assign rollback_pulse = pair_regs_status_i[p].rollback_started;
+    assign restore_pulse  = pair_regs_status_i[p].restore_done;
+    assign sweep_pulse    = pair_regs_status_i[p].sweep_done;
+
+    // A clear and a pulse in one cycle: the clear goes first
+    always_comb begin
+      recovery_d = clear_q[p] ? '0 : recovery_q[p];
+      if (rollback_pulse && (recovery_d.rollbacks != '1)) begin
+        recovery_d.rollbacks = recovery_d.rollbacks + 1'b1;
+      end
+      if (restore_pulse && (recovery_d.restores != '1)) begin
+        recovery_d.restores = recovery_d.restores + 1'b1;
+      end
+      if (sweep_pulse && (recovery_d.sweeps != '1)) begin
+        recovery_d.sweeps = recovery_d.sweeps + 1'b1;
+      end
+    end
+
+    assign recovery_en = clear_q[p] || rollback_pulse || restore_pulse || sweep_pulse;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        recovery_q[p] <= '0;
+      end else if (recovery_en) begin
+        recovery_q[p] <= recovery_d;
+      end
+    end
   end
 
   // ==========================================================================

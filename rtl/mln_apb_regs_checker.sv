@@ -5,20 +5,23 @@
 module mln_apb_regs_checker
   import mln_pkg::*;
 (
-  input logic                              clk_i,
-  input logic                              rst_ni,
-  input logic                              apb_psel_i,
-  input logic                              apb_penable_i,
-  input logic                              apb_pwrite_i,
-  input logic           [  APB_ADDR_W-1:0] apb_paddr_i,
-  input logic           [  APB_DATA_W-1:0] apb_pwdata_i,
-  input logic           [APB_DATA_W/8-1:0] apb_pstrb_i,
-  input logic           [             2:0] apb_pprot_i,
-  input logic           [  APB_DATA_W-1:0] apb_prdata_o,
-  input logic                              apb_pready_o,
-  input logic                              apb_pslverr_o,
-  input mln_cfg_t                          regs_cfg_o,
-  input mln_pair_ctrl_t [   NUM_PAIRS-1:0] regs_pair_ctrl_o
+  input logic                                                clk_i,
+  input logic                                                rst_ni,
+  input logic                                                apb_psel_i,
+  input logic                                                apb_penable_i,
+  input logic                                                apb_pwrite_i,
+  input logic             [  APB_ADDR_W-1:0]                 apb_paddr_i,
+  input logic             [  APB_DATA_W-1:0]                 apb_pwdata_i,
+  input logic             [APB_DATA_W/8-1:0]                 apb_pstrb_i,
+  input logic             [             2:0]                 apb_pprot_i,
+  input logic             [  APB_DATA_W-1:0]                 apb_prdata_o,
+  input logic                                                apb_pready_o,
+  input logic                                                apb_pslverr_o,
+  input mln_cfg_t                                            regs_cfg_o,
+  input mln_pair_ctrl_t   [   NUM_PAIRS-1:0]                 regs_pair_ctrl_o,
+  input mln_pair_status_t [   NUM_PAIRS-1:0]                 pair_regs_status_i,
+  input logic             [   NUM_PAIRS-1:0]                 clear_q,
+  input logic             [   NUM_PAIRS-1:0][APB_DATA_W-1:0] recovery_q
 );
 
   // Properties are laid out by hand
@@ -77,6 +80,36 @@ module mln_apb_regs_checker
 
     a_reset_req_after_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
       regs_pair_ctrl_o[p].reset_req |-> $past(access && apb_pwrite_i && !apb_pslverr_o));
+  end
+
+  // ==========================================================================
+  // Recovery counters
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_recovery
+    logic [APB_DATA_W-1:0] expected;
+
+    // Clear first, then one saturating step per field
+    always_comb begin
+      expected = clear_q[p] ? '0 : recovery_q[p];
+      if (pair_regs_status_i[p].rollback_started && (expected[7:0] != '1)) begin
+        expected[7:0] = expected[7:0] + 8'd1;
+      end
+      if (pair_regs_status_i[p].restore_done && (expected[15:8] != '1)) begin
+        expected[15:8] = expected[15:8] + 8'd1;
+      end
+      if (pair_regs_status_i[p].sweep_done && (expected[31:16] != '1)) begin
+        expected[31:16] = expected[31:16] + 16'd1;
+      end
+    end
+
+    a_recovery_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> recovery_q[p] == $past(expected));
+
+    a_recovery_clear_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_q[p] |=> recovery_q[p] == {15'd0, $past(pair_regs_status_i[p].sweep_done),
+                                       7'd0, $past(pair_regs_status_i[p].restore_done),
+                                       7'd0, $past(pair_regs_status_i[p].rollback_started)});
   end
 
   // verilog_format: on

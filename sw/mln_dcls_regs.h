@@ -98,6 +98,7 @@
 #define MLN_RECORD_W1_OFFSET         0x10u
 #define MLN_RECORD_W2_OFFSET         0x14u
 #define MLN_RECORD_POP_OFFSET        0x18u
+#define MLN_RECOVERY_OFFSET          0x1Cu
 #define MLN_COUNTER_OFFSET(k)        (0x20u + 4u * (k))
 
 #define MLN_PAIR_CTRL(p)             (MLN_PAIR_BASE(p) + MLN_PAIR_CTRL_OFFSET)
@@ -107,6 +108,7 @@
 #define MLN_RECORD_W1(p)             (MLN_PAIR_BASE(p) + MLN_RECORD_W1_OFFSET)
 #define MLN_RECORD_W2(p)             (MLN_PAIR_BASE(p) + MLN_RECORD_W2_OFFSET)
 #define MLN_RECORD_POP(p)            (MLN_PAIR_BASE(p) + MLN_RECORD_POP_OFFSET)
+#define MLN_RECOVERY(p)              (MLN_PAIR_BASE(p) + MLN_RECOVERY_OFFSET)
 #define MLN_COUNTER(p, k)            (MLN_PAIR_BASE(p) + MLN_COUNTER_OFFSET(k))
 
 /* Counter of event type t: register and field */
@@ -160,6 +162,17 @@
 #define MLN_RECORD_W0_PAIR_MASK       0x03000000u
 #define MLN_RECORD_W2_ADDR_HI_SHIFT   0u
 #define MLN_RECORD_W2_ADDR_HI_MASK    0x000000FFu
+
+/* RECOVERY counts saturate and are cleared by CLR_COUNTERS */
+#define MLN_RECOVERY_ROLLBACKS_SHIFT  0u
+#define MLN_RECOVERY_ROLLBACKS_MASK   0x000000FFu
+#define MLN_RECOVERY_ROLLBACKS_MAX    0xFFu
+#define MLN_RECOVERY_RESTORES_SHIFT   8u
+#define MLN_RECOVERY_RESTORES_MASK    0x0000FF00u
+#define MLN_RECOVERY_RESTORES_MAX     0xFFu
+#define MLN_RECOVERY_SWEEPS_SHIFT     16u
+#define MLN_RECOVERY_SWEEPS_MASK      0xFFFF0000u
+#define MLN_RECOVERY_SWEEPS_MAX       0xFFFFu
 
 /* ============================================================================
  * Event types

@@ -34,7 +34,6 @@ module mln_apb_regs_cover
   localparam logic [APB_ADDR_W-1:0] PAIR_END          = 12'h200;
   localparam logic [           5:0] OFFSET_PAIR_CTRL  = 6'h00;
   localparam logic [           5:0] OFFSET_RECORD_POP = 6'h18;
-  localparam logic [           5:0] OFFSET_UNMAPPED   = 6'h1C;
 
   logic       access;
   logic       rejected;
@@ -59,7 +58,7 @@ module mln_apb_regs_cover
   assign global_ro   = apb_paddr_i <= ADDR_BUILD;
   assign pair_rw     = in_pair && (offset == OFFSET_PAIR_CTRL);
   assign pair_wo     = in_pair && (offset == OFFSET_RECORD_POP);
-  assign pair_ro     = in_pair && !pair_rw && !pair_wo && (offset != OFFSET_UNMAPPED);
+  assign pair_ro     = in_pair && !pair_rw && !pair_wo;
   assign mapped      = aligned && (global_rw || global_ro || pair_rw || pair_wo || pair_ro);
   assign writable    = aligned && (global_rw || pair_rw || pair_wo);
   assign full_strobe = apb_pstrb_i == 4'hF;

@@ -20,20 +20,23 @@ module mln_regs_binds;
   );
 
   bind mln_apb_regs mln_apb_regs_checker u_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .apb_psel_i      (apb_psel_i),
-    .apb_penable_i   (apb_penable_i),
-    .apb_pwrite_i    (apb_pwrite_i),
-    .apb_paddr_i     (apb_paddr_i),
-    .apb_pwdata_i    (apb_pwdata_i),
-    .apb_pstrb_i     (apb_pstrb_i),
-    .apb_pprot_i     (apb_pprot_i),
-    .apb_prdata_o    (apb_prdata_o),
-    .apb_pready_o    (apb_pready_o),
-    .apb_pslverr_o   (apb_pslverr_o),
-    .regs_cfg_o      (regs_cfg_o),
-    .regs_pair_ctrl_o(regs_pair_ctrl_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .apb_psel_i        (apb_psel_i),
+    .apb_penable_i     (apb_penable_i),
+    .apb_pwrite_i      (apb_pwrite_i),
+    .apb_paddr_i       (apb_paddr_i),
+    .apb_pwdata_i      (apb_pwdata_i),
+    .apb_pstrb_i       (apb_pstrb_i),
+    .apb_pprot_i       (apb_pprot_i),
+    .apb_prdata_o      (apb_prdata_o),
+    .apb_pready_o      (apb_pready_o),
+    .apb_pslverr_o     (apb_pslverr_o),
+    .regs_cfg_o        (regs_cfg_o),
+    .regs_pair_ctrl_o  (regs_pair_ctrl_o),
+    .pair_regs_status_i(pair_regs_status_i),
+    .clear_q           (clear_q),
+    .recovery_q        (recovery_q)
   );
 
 endmodule

@@ -12,6 +12,11 @@ module mln_regs_hdr_tb;
   localparam int unsigned OP_EVENT  = 2;
   localparam int unsigned OP_STATUS = 3;
   localparam int unsigned OP_CFG    = 4;
+  localparam int unsigned OP_PULSE  = 5;
+
+  localparam int unsigned PULSE_ROLLBACK = 1;
+  localparam int unsigned PULSE_RESTORE  = 2;
+  localparam int unsigned PULSE_SWEEP    = 4;
 
   localparam int unsigned CFG_DEVICE_BASE_LO = 0;
   localparam int unsigned CFG_DEVICE_BASE_HI = 1;
@@ -243,6 +248,15 @@ module mln_regs_hdr_tb;
           demoted[a]                = e[0];
           tokens[a]                 = 4'(f);
           step();
+        end
+        OP_PULSE: begin
+          status[a].rollback_started = (b & PULSE_ROLLBACK) != 0;
+          status[a].restore_done     = (b & PULSE_RESTORE) != 0;
+          status[a].sweep_done       = (b & PULSE_SWEEP) != 0;
+          step(c);
+          status[a].rollback_started = 1'b0;
+          status[a].restore_done     = 1'b0;
+          status[a].sweep_done       = 1'b0;
         end
         OP_CFG: begin
           if (cfg_value(a) !== b) begin

@@ -23,7 +23,15 @@ enum {
   OP_WRITE  = 1,
   OP_EVENT  = 2,
   OP_STATUS = 3,
-  OP_CFG    = 4
+  OP_CFG    = 4,
+  OP_PULSE  = 5
+};
+
+/* Recovery pulses that OP_PULSE drives, equal to the PULSE_* values */
+enum {
+  PULSE_ROLLBACK = 1,
+  PULSE_RESTORE  = 2,
+  PULSE_SWEEP    = 4
 };
 
 /* Configuration outputs that OP_CFG compares, equal to the CFG_* values */
@@ -94,6 +102,11 @@ static void drive_status(uint32_t pair, uint32_t state, uint32_t retry, uint32_t
   add(OP_STATUS, pair, state, retry, golden, demoted, tokens, 0);
 }
 
+/* Pulses held high for a number of cycles, one count per cycle */
+static void drive_pulses(uint32_t pair, uint32_t pulses, uint32_t cycles) {
+  add(OP_PULSE, pair, pulses, cycles, 0, 0, 0, 0);
+}
+
 /* ============================================================================
  * Checks
  * ============================================================================
@@ -137,6 +150,7 @@ static void reset_values(void) {
     expect_read(MLN_RECORD_W1(p), 0);
     expect_read(MLN_RECORD_W2(p), 0);
     expect_read(MLN_RECORD_POP(p), 0);
+    expect_read(MLN_RECOVERY(p), 0);
     for (k = 0; k < MLN_EVT_TYPES / 2; k++) expect_read(MLN_COUNTER(p, k), 0);
   }
 }
@@ -297,12 +311,47 @@ static void pair_fields(uint32_t p) {
   expect_refused(MLN_COUNTER(p, 7), 0);
 }
 
+static void recovery_fields(uint32_t p) {
+  uint32_t rollbacks = 3 + p;
+  uint32_t restores  = 5 + 2 * p;
+  uint32_t sweeps    = 0x123 + p;
+  uint32_t value;
+
+  /* Each field alone, then all three together */
+  expect_read(MLN_RECOVERY(p), 0);
+  drive_pulses(p, PULSE_ROLLBACK, rollbacks);
+  expect_read(MLN_RECOVERY(p), MLN_FIELD_SET(MLN_RECOVERY_ROLLBACKS, rollbacks));
+  drive_pulses(p, PULSE_RESTORE, restores);
+  drive_pulses(p, PULSE_SWEEP, sweeps);
+  value = MLN_FIELD_SET(MLN_RECOVERY_ROLLBACKS, rollbacks)
+          | MLN_FIELD_SET(MLN_RECOVERY_RESTORES, restores)
+          | MLN_FIELD_SET(MLN_RECOVERY_SWEEPS, sweeps);
+  expect_read(MLN_RECOVERY(p), value);
+
+  /* A pair reset request and a refused write leave the counts */
+  expect_write(MLN_PAIR_CTRL(p), MLN_FIELD_SET(MLN_PAIR_CTRL_RESET, 1));
+  expect_refused(MLN_RECOVERY(p), 0);
+  expect_read(MLN_RECOVERY(p), value);
+
+  /* Both 8-bit fields saturate, the sweep count goes on */
+  drive_pulses(p, PULSE_ROLLBACK | PULSE_RESTORE | PULSE_SWEEP, MLN_RECOVERY_ROLLBACKS_MAX);
+  expect_read(MLN_RECOVERY(p),
+              MLN_FIELD_SET(MLN_RECOVERY_ROLLBACKS, MLN_RECOVERY_ROLLBACKS_MAX)
+              | MLN_FIELD_SET(MLN_RECOVERY_RESTORES, MLN_RECOVERY_RESTORES_MAX)
+              | MLN_FIELD_SET(MLN_RECOVERY_SWEEPS, sweeps + MLN_RECOVERY_ROLLBACKS_MAX));
+
+  /* Cleared with the event counters */
+  expect_write(MLN_PAIR_CTRL(p), MLN_FIELD_SET(MLN_PAIR_CTRL_CLR_COUNTERS, 1));
+  expect_read(MLN_RECOVERY(p), 0);
+}
+
 static void build(void) {
   uint32_t p;
   operation_count = 0;
   reset_values();
   global_fields();
   for (p = 0; p < MLN_NUM_PAIRS; p++) pair_fields(p);
+  for (p = 0; p < MLN_NUM_PAIRS; p++) recovery_fields(p);
 }
 
 /* ============================================================================

@@ -31,6 +31,7 @@ module mln_regs_tb;
   localparam logic [11:0] O_RECORD_W1      = 12'h10;
   localparam logic [11:0] O_RECORD_W2      = 12'h14;
   localparam logic [11:0] O_RECORD_POP     = 12'h18;
+  localparam logic [11:0] O_RECOVERY       = 12'h1C;
   localparam logic [11:0] O_COUNTER        = 12'h20;
 
   localparam logic [31:0] ID_EXPECTED      = 32'h4D4C_4E31;
@@ -168,6 +169,9 @@ module mln_regs_tb;
   logic    [ 7:0] m_lost         [PAIRS];
   logic    [15:0] m_counter      [PAIRS] [16];
   logic           m_fatal        [PAIRS];
+  logic    [ 7:0] m_rollbacks    [PAIRS];
+  logic    [ 7:0] m_restores     [PAIRS];
+  logic    [15:0] m_sweeps       [PAIRS];
 
   // Scenario counts, so a random run can show what it reached
   int unsigned seen_pop_full_push;
@@ -180,6 +184,9 @@ module mln_regs_tb;
   int unsigned seen_reset_req;
   int unsigned seen_record_reads;
   int unsigned seen_empty_reads;
+  int unsigned seen_recovery_pulses;
+  int unsigned seen_recovery_clear_with_pulse;
+  int unsigned seen_recovery_reads;
 
   function automatic void model_reset();
     m_dev_base = 40'h00_4000_0000;
@@ -195,8 +202,11 @@ module mln_regs_tb;
       m_pop_pending[p]   = 1'b0;
       m_clear_pending[p] = 1'b0;
       m_queue[p].delete();
-      m_lost[p]  = '0;
-      m_fatal[p] = 1'b0;
+      m_lost[p]      = '0;
+      m_fatal[p]     = 1'b0;
+      m_rollbacks[p] = '0;
+      m_restores[p]  = '0;
+      m_sweeps[p]    = '0;
       for (int t = 0; t < 16; t++) begin
         m_counter[p][t] = '0;
       end
@@ -305,6 +315,10 @@ module mln_regs_tb;
         access = ACC_WO;
         value  = '0;
       end
+      if (addr == pair_reg(p, O_RECOVERY)) begin
+        access = ACC_RO;
+        value  = {m_sweeps[p], m_restores[p], m_rollbacks[p]};
+      end
       for (int k = 0; k < 8; k++) begin
         if (addr == counter_reg(p, k)) begin
           access = ACC_RO;
@@ -382,9 +396,21 @@ module mln_regs_tb;
 
       if (m_pop_pending[p] && (m_queue[p].size() != 0)) void'(m_queue[p].pop_front());
       if (m_clear_pending[p]) begin
-        m_lost[p] = '0;
+        m_lost[p]      = '0;
+        m_rollbacks[p] = '0;
+        m_restores[p]  = '0;
+        m_sweeps[p]    = '0;
         for (int t = 0; t < 16; t++) m_counter[p][t] = '0;
       end
+
+      // Recovery pulses, counted after the clear
+      if (status[p].rollback_started || status[p].restore_done || status[p].sweep_done) begin
+        seen_recovery_pulses++;
+        if (m_clear_pending[p]) seen_recovery_clear_with_pulse++;
+      end
+      if (status[p].rollback_started && (m_rollbacks[p] != 8'hFF)) m_rollbacks[p]++;
+      if (status[p].restore_done && (m_restores[p] != 8'hFF)) m_restores[p]++;
+      if (status[p].sweep_done && (m_sweeps[p] != 16'hFFFF)) m_sweeps[p]++;
       m_pop_pending[p]   = 1'b0;
       m_clear_pending[p] = 1'b0;
       m_reset_req[p]     = 1'b0;
@@ -427,6 +453,9 @@ module mln_regs_tb;
                    && (apb.paddr[5:0] == 6'h0C)) begin
         if (m_queue[apb.paddr[7:6]].size() != 0) seen_record_reads++;
         else seen_empty_reads++;
+      end else if ((apb.paddr >= A_PAIR_BASE) && (apb.paddr < 12'h200)
+                   && (apb.paddr[5:0] == O_RECOVERY[5:0])) begin
+        seen_recovery_reads++;
       end
     end
 
@@ -521,6 +550,24 @@ module mln_regs_tb;
     end
   endfunction
 
+  function automatic void clear_pulses();
+    for (int p = 0; p < PAIRS; p++) begin
+      status[p].rollback_started = 1'b0;
+      status[p].restore_done     = 1'b0;
+      status[p].sweep_done       = 1'b0;
+    end
+  endfunction
+
+  // Pulses held high for a number of cycles, one count per cycle
+  task automatic drive_pulses(input int pair, input logic rollback, input logic restore,
+                              input logic sweep, input int cycles);
+    status[pair].rollback_started = rollback;
+    status[pair].restore_done     = restore;
+    status[pair].sweep_done       = sweep;
+    step(cycles);
+    clear_pulses();
+  endtask
+
   function automatic mln_event_t make_event(input logic [3:0] kind);
     mln_event_t item;
     item.valid    = 1'b1;
@@ -586,6 +633,7 @@ module mln_regs_tb;
       check_read(pair_reg(p, O_RECORD_W1), '0);
       check_read(pair_reg(p, O_RECORD_W2), '0);
       check_read(pair_reg(p, O_RECORD_POP), '0);
+      check_read(pair_reg(p, O_RECOVERY), '0);
       for (int k = 0; k < 8; k++) check_read(counter_reg(p, k), '0);
     end
   endtask
@@ -655,10 +703,10 @@ module mln_regs_tb;
         12'h0FC,
         12'h001,
         12'h012,
-        12'h11C,
-        12'h15C,
-        12'h19C,
-        12'h1DC,
+        12'h11D,
+        12'h15E,
+        12'h19F,
+        12'h1DE,
         12'h102,
         12'h121,
         12'h200,
@@ -677,6 +725,7 @@ module mln_regs_tb;
       read_only.push_back(pair_reg(p, O_RECORD_W0));
       read_only.push_back(pair_reg(p, O_RECORD_W1));
       read_only.push_back(pair_reg(p, O_RECORD_W2));
+      read_only.push_back(pair_reg(p, O_RECOVERY));
       for (int k = 0; k < 8; k++) read_only.push_back(counter_reg(p, k));
     end
     foreach (read_only[i]) write_reg(read_only[i], 32'h0000_0000, 1'b1);
@@ -854,6 +903,145 @@ module mln_regs_tb;
   endtask
 
   // ==========================================================================
+  // Recovery counters
+  // ==========================================================================
+
+  function automatic logic [31:0] recovery_word(input int rollbacks, input int restores,
+                                                input int sweeps);
+    return {16'(sweeps), 8'(restores), 8'(rollbacks)};
+  endfunction
+
+  task automatic test_recovery();
+    logic [31:0] expected[PAIRS];
+
+    // Each field alone, with different counts on each pair
+    for (int p = 0; p < PAIRS; p++) begin
+      drive_pulses(p, 1'b1, 1'b0, 1'b0, p + 1);
+      drive_pulses(p, 1'b0, 1'b1, 1'b0, 2 * p + 3);
+      drive_pulses(p, 1'b0, 1'b0, 1'b1, 40 + p);
+      expected[p] = recovery_word(p + 1, 2 * p + 3, 40 + p);
+    end
+    for (int p = 0; p < PAIRS; p++) check_read(pair_reg(p, O_RECOVERY), expected[p]);
+
+    // All pulses of all pairs in one cycle
+    for (int p = 0; p < PAIRS; p++) begin
+      status[p].rollback_started = 1'b1;
+      status[p].restore_done     = 1'b1;
+      status[p].sweep_done       = 1'b1;
+      expected[p]                = expected[p] + 32'h0001_0101;
+    end
+    step();
+    clear_pulses();
+    for (int p = 0; p < PAIRS; p++) check_read(pair_reg(p, O_RECOVERY), expected[p]);
+
+    // Clear of pair 1 in the cycle of its pulses and of a pulse on pair 2
+    write_reg(pair_reg(1, O_PAIR_CTRL), 32'h0000_0004);
+    status[1].rollback_started = 1'b1;
+    status[1].sweep_done       = 1'b1;
+    status[2].restore_done     = 1'b1;
+    step();
+    clear_pulses();
+    expected[1] = 32'h0001_0001;
+    expected[2] = expected[2] + 32'h0000_0100;
+    for (int p = 0; p < PAIRS; p++) check_read(pair_reg(p, O_RECOVERY), expected[p]);
+
+    // A pair reset request and refused writes leave the counts
+    write_reg(pair_reg(0, O_PAIR_CTRL), 32'h0000_0001);
+    for (int p = 0; p < PAIRS; p++) begin
+      write_reg(pair_reg(p, O_RECOVERY), 32'h0000_0000, 1'b1);
+      write_reg(pair_reg(p, O_RECOVERY), 32'hFFFF_FFFF, 1'b1);
+      check_read(pair_reg(p, O_RECOVERY), expected[p]);
+    end
+
+    // Saturation of each field on pair 3, the other pairs untouched
+    drive_pulses(3, 1'b1, 1'b1, 1'b1, 300);
+    check_read(pair_reg(3, O_RECOVERY), recovery_word(255, 255, 40 + 3 + 1 + 300));
+    drive_pulses(3, 1'b0, 1'b0, 1'b1, 65535 - (40 + 3 + 1 + 300) - 1);
+    check_read(pair_reg(3, O_RECOVERY), 32'hFFFE_FFFF);
+    drive_pulses(3, 1'b1, 1'b1, 1'b1, 3);
+    check_read(pair_reg(3, O_RECOVERY), 32'hFFFF_FFFF);
+    for (int p = 0; p < 3; p++) check_read(pair_reg(p, O_RECOVERY), expected[p]);
+
+    // Clear of saturated counts in the cycle of a pulse on each field
+    write_reg(pair_reg(3, O_PAIR_CTRL), 32'h0000_0004);
+    status[3].rollback_started = 1'b1;
+    status[3].restore_done     = 1'b1;
+    status[3].sweep_done       = 1'b1;
+    step();
+    clear_pulses();
+    check_read(pair_reg(3, O_RECOVERY), 32'h0001_0101);
+
+    // Block reset
+    apply_reset(2);
+    for (int p = 0; p < PAIRS; p++) check_read(pair_reg(p, O_RECOVERY), '0);
+  endtask
+
+  // ==========================================================================
+  // Pair states of the rollback build
+  // ==========================================================================
+
+  typedef struct {
+    logic [2:0] state;
+    logic [1:0] retry;
+    logic       golden;
+    logic       rollback;
+    logic       restore;
+  } state_step_t;
+
+  // Three rollbacks, a fourth mismatch that ends in HELD, a pair reset, and a
+  // golden double-bit error in RUN that marks the state unusable
+  task automatic test_pair_states();
+    state_step_t steps[$];
+    logic        fatal;
+    logic        fatal_before;
+    int          rollbacks;
+    int          restores;
+
+    steps.push_back('{3'd1, 2'd0, 1'b0, 1'b0, 1'b0});
+    for (int retry = 0; retry < 3; retry++) begin
+      steps.push_back('{3'd2, 2'(retry), 1'b0, 1'b0, 1'b0});
+      steps.push_back('{3'd3, 2'(retry), 1'b0, 1'b1, 1'b0});
+      steps.push_back('{3'd1, 2'(retry + 1), 1'b0, 1'b0, 1'b1});
+    end
+    steps.push_back('{3'd2, 2'd3, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd4, 2'd3, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd2, 2'd3, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd0, 2'd0, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd1, 2'd0, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd1, 2'd0, 1'b1, 1'b0, 1'b0});
+    steps.push_back('{3'd2, 2'd0, 1'b1, 1'b0, 1'b0});
+    steps.push_back('{3'd4, 2'd0, 1'b1, 1'b0, 1'b0});
+
+    fatal      = 1'b0;
+    rollbacks  = 0;
+    restores   = 0;
+    demoted[2] = 1'b0;
+    tokens[2]  = '0;
+    foreach (steps[i]) begin
+      fatal_before              = fatal;
+      fatal                     = (steps[i].state == 3'd4) || steps[i].golden;
+      status[2].state            = mln_pair_state_e'(steps[i].state);
+      status[2].retry_count      = steps[i].retry;
+      status[2].golden_unusable  = steps[i].golden;
+      status[2].rollback_started = steps[i].rollback;
+      status[2].restore_done     = steps[i].restore;
+      rollbacks += int'(steps[i].rollback);
+      restores  += int'(steps[i].restore);
+
+      // The interrupt follows the status one cycle later
+      if (irq_fatal[2] !== fatal_before) fail($sformatf("step %0d: irq_fatal early", i));
+      step();
+      clear_pulses();
+      if (irq_fatal[2] !== fatal) fail($sformatf("step %0d: irq_fatal %b", i, irq_fatal[2]));
+      check_read(pair_reg(2, O_PAIR_STATUS), {13'b0, fatal, 1'b0, steps[i].golden, 4'b0, 3'b0,
+                                              1'b0, 2'b0, steps[i].retry, 1'b0, steps[i].state});
+      check_read(pair_reg(2, O_RECOVERY), recovery_word(rollbacks, restores, 0));
+    end
+    if (irq_fatal !== 4'b0100) fail($sformatf("irq_fatal %b at the end", irq_fatal));
+    status[2] = '0;
+  endtask
+
+  // ==========================================================================
   // Storm on pair 0
   // ==========================================================================
 
@@ -978,6 +1166,11 @@ module mln_regs_tb;
           end
         end
       end
+      for (int p = 0; p < PAIRS; p++) begin
+        status[p].rollback_started = ($urandom_range(15) == 0);
+        status[p].restore_done     = ($urandom_range(15) == 0);
+        status[p].sweep_done       = ($urandom_range(3) == 0);
+      end
       if ($urandom_range(19) == 0) begin
         int p;
         p                         = $urandom_range(PAIRS - 1);
@@ -990,6 +1183,7 @@ module mln_regs_tb;
       step();
     end
     clear_events();
+    clear_pulses();
   endtask
 
   function automatic logic [11:0] random_address();
@@ -1003,8 +1197,10 @@ module mln_regs_tb;
       return pair_reg(pair, O_RECORD_POP);
     end else if (choice < 52) begin
       return pair_reg(pair, O_PAIR_CTRL);
-    end else if (choice < 60) begin
+    end else if (choice < 56) begin
       return pair_reg(pair, O_PAIR_STATUS);
+    end else if (choice < 60) begin
+      return pair_reg(pair, O_RECOVERY);
     end else if (choice < 72) begin
       return counter_reg(pair, $urandom_range(7));
     end else if (choice < 92) begin
@@ -1038,17 +1234,20 @@ module mln_regs_tb;
   endfunction
 
   task automatic test_random(input int transfers, input int event_permille);
-    seen_pop_full_push     = 0;
-    seen_lost              = 0;
-    seen_lost_saturated    = 0;
-    seen_counter_saturated = 0;
-    seen_clear_with_event  = 0;
-    seen_five_events       = 0;
-    seen_slverr            = 0;
-    seen_reset_req         = 0;
-    seen_record_reads      = 0;
-    seen_empty_reads       = 0;
-    random_running         = 1'b1;
+    seen_pop_full_push             = 0;
+    seen_lost                      = 0;
+    seen_lost_saturated            = 0;
+    seen_counter_saturated         = 0;
+    seen_clear_with_event          = 0;
+    seen_five_events               = 0;
+    seen_slverr                    = 0;
+    seen_reset_req                 = 0;
+    seen_record_reads              = 0;
+    seen_empty_reads               = 0;
+    seen_recovery_pulses           = 0;
+    seen_recovery_reads            = 0;
+    seen_recovery_clear_with_pulse = 0;
+    random_running                 = 1'b1;
     fork
       random_events(event_permille);
       begin
@@ -1096,8 +1295,8 @@ module mln_regs_tb;
     if (!$value$plusargs("transfers=%d", transfers)) transfers = 6000;
     if (!$value$plusargs("event_permille=%d", event_permille)) event_permille = 300;
     case (test_name)
-      "all", "reset_values", "map", "errors", "records", "interrupts", "reset_traffic", "storm",
-      "random": ;
+      "all", "reset_values", "map", "errors", "records", "interrupts", "recovery", "pair_states",
+      "reset_traffic", "storm", "random": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1130,6 +1329,14 @@ module mln_regs_tb;
       test_interrupts();
       apply_reset(2);
     end
+    if ((test_name == "all") || (test_name == "recovery")) begin
+      test_recovery();
+      apply_reset(2);
+    end
+    if ((test_name == "all") || (test_name == "pair_states")) begin
+      test_pair_states();
+      apply_reset(2);
+    end
     if ((test_name == "all") || (test_name == "reset_traffic")) begin
       test_reset_traffic();
       apply_reset(2);
@@ -1146,9 +1353,12 @@ module mln_regs_tb;
                seen_clear_with_event, seen_five_events, seen_slverr);
       $display("random: %0d pair resets, %0d record reads, %0d on an empty queue", seen_reset_req,
                seen_record_reads, seen_empty_reads);
+      $display("random: %0d recovery pulse cycles, %0d with a clear, %0d recovery reads",
+               seen_recovery_pulses, seen_recovery_clear_with_pulse, seen_recovery_reads);
       if ((seen_pop_full_push == 0) || (seen_lost == 0) || (seen_clear_with_event == 0)
           || (seen_five_events == 0) || (seen_slverr == 0) || (seen_reset_req == 0)
-          || (seen_record_reads == 0) || (seen_empty_reads == 0)) begin
+          || (seen_record_reads == 0) || (seen_empty_reads == 0)
+          || (seen_recovery_clear_with_pulse == 0) || (seen_recovery_reads == 0)) begin
         fail("random traffic missed a scenario");
       end
     end
