@@ -99,7 +99,8 @@ module mln_tb_core
           core_i.fetch_rsp.valid,
           core_i.data_ready,
           core_i.load_rsp.valid,
-          core_i.restore.valid
+          core_i.restore.valid,
+          core_i.irq_defer
         }
     );
   endfunction
@@ -228,6 +229,11 @@ module mln_tb_core
         in_reset = 1'b0;
         if (restore_done && program_q != null) check_restore(retire_index);
         restore_done = 1'b0;
+
+        // Next planned fault, armed once the pair runs again
+        if (ROLE == ROLE_SHADOW && !shadow_fault[PAIR].armed && fault_plan[PAIR].size() > 0) begin
+          shadow_fault[PAIR] = fault_plan[PAIR].pop_front();
+        end
       end
 
       if (!input_known()) fail($sformatf("%s: unknown input while out of reset", who));
@@ -355,12 +361,17 @@ module mln_tb_core
     // -----------------------------------------------------------------------
     // Shadow fault hook
     // -----------------------------------------------------------------------
+    // A fault on a record fires on the first output of its channel that
+    // belongs to that record or a younger one, so that it always changes a
+    // valid output and is seen by the comparator.
     if (ROLE == ROLE_SHADOW && shadow_fault[PAIR].armed && core_i.rst_n === 1'b1) begin
       mln_tb_fault_t fault;
       bit            hit;
       fault = shadow_fault[PAIR];
-      hit   = fault.on_record ? (next_retire.valid && retire_index == fault.record) :
-                                (cycle + 1 == fault.cycle);
+      if (!fault.on_record) hit = cycle + 1 == fault.cycle;
+      else if (fault_is_fetch(fault.field)) hit = next_fetch.valid && fetch_index >= fault.record;
+      else if (fault_is_data(fault.field)) hit = next_data.valid && retire_index >= fault.record;
+      else hit = next_retire.valid && retire_index >= fault.record;
       if (hit) begin
         case (fault.field)
           FAULT_FETCH_ADDR:     next_fetch.addr ^= fault.mask[ADDR_W-1:0];
@@ -374,6 +385,7 @@ module mln_tb_core
         endcase
         shadow_fault[PAIR].armed = 1'b0;
         shadow_fault[PAIR].fired = 1'b1;
+        faults_fired[PAIR]++;
       end
     end
 

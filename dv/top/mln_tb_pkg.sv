@@ -292,6 +292,32 @@ package mln_tb_pkg;
     return fault;
   endfunction
 
+  function automatic bit fault_is_fetch(mln_tb_fault_e field);
+    return field == FAULT_FETCH_ADDR;
+  endfunction
+
+  function automatic bit fault_is_data(mln_tb_fault_e field);
+    return field inside {FAULT_DATA_ADDR, FAULT_DATA_WDATA};
+  endfunction
+
+  // ==========================================================================
+  // Restart after a rollback
+  // ==========================================================================
+
+  // Cycles of one mismatch and its restart. The figure is the shadow
+  // release less the mismatching main output, less the DRAIN cycles in which
+  // the pair had an AXI read or write outstanding.
+  typedef struct {
+    int unsigned     pair;
+    longint unsigned mismatch;
+    longint unsigned fence;
+    longint unsigned restore_first;
+    longint unsigned main_release;
+    longint unsigned shadow_release;
+    int unsigned     bus_wait;
+    int unsigned     figure;
+  } mln_tb_restart_t;
+
   // ==========================================================================
   // AXI transactions seen by the L2
   // ==========================================================================
@@ -349,6 +375,12 @@ package mln_tb_pkg;
   bit                 fetch_error_ok[NUM_PAIRS];
   bit                 load_error_ok[NUM_PAIRS];
   mln_tb_fault_t      shadow_fault[NUM_PAIRS];
+  mln_tb_fault_t      fault_plan[NUM_PAIRS][$];
+  int unsigned        faults_fired[NUM_PAIRS];
+
+  // Restart figures of the rollback build
+  mln_tb_restart_t    restart_log[$];
+  int unsigned        restart_worst;
 
   // L2 settings and transaction logs
   int unsigned        l2_read_latency    = 20;
@@ -448,7 +480,14 @@ package mln_tb_pkg;
     int unsigned   store_records;
     int unsigned   load_records;
     int unsigned   releases;
+    int unsigned   rollbacks;
     bit            fetched_lines[bit     [ADDR_W-7:0]];
+
+    // Device reads waiting for their look-back check, and the first load
+    // answer of each record of the run
+    longint unsigned read_cycles  [$];
+    int unsigned     read_ordinals[$];
+    bit [64:0]       load_answers [int unsigned];
 
     function new(int unsigned pair);
       this.pair = pair;
@@ -465,10 +504,63 @@ package mln_tb_pkg;
       load_records   = 0;
       store_list.delete();
       load_list.delete();
+      read_cycles.delete();
+      read_ordinals.delete();
+      load_answers.delete();
       if (!running) return;
       for (int unsigned i = start; i < program_h.size(); i++) begin
         if (program_h.is_store(i)) store_list.push_back(i);
         if (program_h.is_device_load(i, base, mask)) load_list.push_back(i);
+      end
+    endfunction
+
+    // Rollback: the run goes on from the restored retire count. Everything
+    // committed was written, nothing younger was, and at most the device
+    // load at the restore point was read, which the replay slot answers.
+    function void resume_run(int unsigned count);
+      rollbacks++;
+      if (!running) begin
+        fail($sformatf("pair %0d: restore of count %0d with no program running", pair, count));
+        return;
+      end
+      if (count != trace_index) begin
+        fail($sformatf(
+             "pair %0d %s: restored retire count %0d, but %0d records were verified",
+             pair,
+             program_h.name,
+             count,
+             trace_index
+             ));
+      end
+      if (stores_written != store_records) begin
+        fail($sformatf(
+             "pair %0d %s: rollback to %0d with %0d stores written and %0d committed",
+             pair,
+             program_h.name,
+             count,
+             stores_written,
+             store_records
+             ));
+      end
+      if (loads_read == load_records + 1) begin
+        if (load_list[load_records] != count) begin
+          fail($sformatf(
+               "pair %0d %s: uncommitted device load %0d read, but the restore point is %0d",
+               pair,
+               program_h.name,
+               load_list[load_records],
+               count
+               ));
+        end
+      end else if (loads_read != load_records) begin
+        fail($sformatf(
+             "pair %0d %s: rollback to %0d with %0d device reads and %0d loads committed",
+             pair,
+             program_h.name,
+             count,
+             loads_read,
+             load_records
+             ));
       end
     endfunction
 
@@ -600,7 +692,52 @@ package mln_tb_pkg;
              size
              ));
       end
+      read_cycles.push_back(cycle);
+      read_ordinals.push_back(loads_read);
       loads_read++;
+    endfunction
+
+    // A device load issues only once every older instruction has committed,
+    // so when its read is eight cycles old (the trace lags the commit by up
+    // to five) every older load must show on the verified stream. A second
+    // read of a load that is still uncommitted fails here.
+    function void check_read_order();
+      while (read_cycles.size() > 0 && read_cycles[0] + 8 <= cycle) begin
+        int unsigned ordinal;
+        void'(read_cycles.pop_front());
+        ordinal = read_ordinals.pop_front();
+        if (running && ordinal > load_records) begin
+          fail($sformatf(
+               "pair %0d %s: device read %0d with only %0d device loads committed",
+               pair,
+               program_h.name,
+               ordinal,
+               load_records
+               ));
+        end
+      end
+    endfunction
+
+    // Every answer to one load record of a run carries the same error flag
+    // and data, whether it came from the bus or the replay slot
+    function void check_load_answer(int unsigned index, bit error, bit [63:0] data);
+      bit [64:0] answer;
+      answer = {error, error ? 64'h0 : data};
+      if (!running) return;
+      if (!load_answers.exists(index)) begin
+        load_answers[index] = answer;
+      end else if (load_answers[index] !== answer) begin
+        fail($sformatf(
+             "pair %0d %s: load record %0d answered with error %b data %h, first answer %b %h",
+             pair,
+             program_h.name,
+             index,
+             answer[64],
+             answer[63:0],
+             load_answers[index][64],
+             load_answers[index][63:0]
+             ));
+      end
     endfunction
 
     function void check_fill(mln_axi_ax_t ar);

@@ -5,17 +5,28 @@
 module mln_tb_scoreboard
   import mln_pkg::*;
   import mln_tb_pkg::*;
-(
+#(
+    parameter bit ROLLBACK_EN = 1'b1
+) (
     input logic                                          clk_i,
     input logic                                          rst_ni,
     input mln_core_out_t [ NUM_PAIRS-1:0][NUM_ROLES-1:0] core_dcls_i,
     input mln_core_in_t  [ NUM_PAIRS-1:0][NUM_ROLES-1:0] dcls_core_i,
     input mln_retire_t   [ NUM_PAIRS-1:0]                dcls_trace_i,
-    input logic                                          ar_valid_i,
-    input logic                                          aw_valid_i,
-    input logic                                          w_valid_i,
+    input mln_axi_ax_t                                   ar_i,
+    input logic                                          ar_ready_i,
+    input mln_axi_r_t                                    r_i,
+    input mln_axi_ax_t                                   aw_i,
+    input logic                                          aw_ready_i,
+    input mln_axi_w_t                                    w_i,
+    input mln_axi_b_t                                    b_i,
     input logic                                          r_ready_i,
     input logic                                          b_ready_i,
+    input logic                                          apb_psel_i,
+    input logic                                          apb_penable_i,
+    input logic                                          apb_pwrite_i,
+    input logic          [APB_ADDR_W-1:0]                apb_paddr_i,
+    input logic          [APB_DATA_W-1:0]                apb_pwdata_i,
     input logic                                          apb_pready_i,
     input logic                                          apb_pslverr_i,
     input logic          [APB_DATA_W-1:0]                apb_prdata_i,
@@ -26,12 +37,34 @@ module mln_tb_scoreboard
   // Edges since rst_ni rose; the block leaves reset on the second one
   localparam int unsigned RESET_EDGES = 2;
 
-  int unsigned         reset_age;
-  mln_core_in_t        main_one_back[NUM_PAIRS];
-  mln_core_in_t        main_two_back[NUM_PAIRS];
-  logic                main_running [NUM_PAIRS];
-  bit                  restore_done [NUM_PAIRS];
-  bit           [63:0] restore_count[NUM_PAIRS];
+  // PAIR_CTRL of pair p and its RESET bit
+  localparam logic [APB_ADDR_W-1:0] PAIR_WINDOW_BASE   = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] PAIR_WINDOW_STRIDE = 12'h040;
+
+  // Fence after a mismatching main output of cycle t
+  localparam int unsigned FENCE_DELAY = 4;
+
+  int unsigned           reset_age;
+  mln_core_in_t          main_one_back  [NUM_PAIRS];
+  mln_core_in_t          main_two_back  [NUM_PAIRS];
+  logic                  main_running   [NUM_PAIRS];
+  bit                    restore_done   [NUM_PAIRS];
+  bit             [63:0] restore_count  [NUM_PAIRS];
+
+  // Restore stream
+  int unsigned           restore_next   [NUM_PAIRS];
+  longint unsigned       restore_seen   [NUM_PAIRS];
+  longint unsigned       restore_end    [NUM_PAIRS];
+  bit                    reset_requested[NUM_PAIRS];
+
+  // Restart measurement
+  mln_core_out_t         out_one_back   [NUM_PAIRS];
+  mln_core_out_t         out_two_back   [NUM_PAIRS];
+  bit                    shadow_running [NUM_PAIRS];
+  bit                    measuring      [NUM_PAIRS];
+  mln_tb_restart_t       restart        [NUM_PAIRS];
+  bit                    reads_open     [NUM_PAIRS] [RD_SRC_N];
+  int unsigned           writes_open    [NUM_PAIRS];
 
   initial begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -90,8 +123,8 @@ module mln_tb_scoreboard
       if (dcls_trace_i[p].valid !== 1'b0)
         fail($sformatf("pair %0d: trace valid in block reset", p));
     end
-    if ({ar_valid_i, aw_valid_i, w_valid_i} !== 3'b000) begin
-      fail($sformatf("AXI valid in block reset: AR %b AW %b W %b", ar_valid_i, aw_valid_i, w_valid_i
+    if ({ar_i.valid, aw_i.valid, w_i.valid} !== 3'b000) begin
+      fail($sformatf("AXI valid in block reset: AR %b AW %b W %b", ar_i.valid, aw_i.valid, w_i.valid
            ));
     end
     if ({r_ready_i, b_ready_i} !== 2'b00) fail("RREADY or BREADY high in block reset");
@@ -105,6 +138,183 @@ module mln_tb_scoreboard
     end
     if (irq_error_i !== '0 || irq_fatal_i !== '0) begin
       fail($sformatf("interrupts in block reset: error %b fatal %b", irq_error_i, irq_fatal_i));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Restore stream and release
+  // ==========================================================================
+
+  // The 81 words come on consecutive cycles in ascending target order, the
+  // last on target 80. A stream cut off by a hold or a pair reset restarts
+  // at target 0.
+  function automatic void take_restore_word(int p, mln_restore_t word);
+    int unsigned target;
+    target = 32'(word.target);
+    if (!ROLLBACK_EN) begin
+      fail($sformatf("pair %0d: restore word %0d in a build without rollback", p, target));
+      return;
+    end
+    if (target == 0) begin
+      restore_next[p] = 1;
+    end else if (target != restore_next[p] || restore_seen[p] + 1 != cycle) begin
+      fail($sformatf(
+           "pair %0d: restore word %0d, expected %0d in the cycle after word %0d",
+           p,
+           target,
+           restore_next[p],
+           restore_next[p] - 1
+           ));
+      restore_next[p] = 0;
+    end else begin
+      restore_next[p]++;
+    end
+    restore_seen[p] = cycle;
+    if (word.last === 1'b1) begin
+      if (target != GOLDEN_WORDS - 1 || restore_next[p] != GOLDEN_WORDS) begin
+        fail($sformatf("pair %0d: restore ends on word %0d", p, target));
+      end else begin
+        restore_done[p]  = 1'b1;
+        restore_count[p] = word.value;
+        restore_end[p]   = cycle;
+      end
+      restore_next[p] = 0;
+    end
+  endfunction
+
+  // First cycle of RUN. The rollback build restores before every release:
+  // the reset state after a block or pair reset, the golden state after a
+  // mismatch, which continues the run.
+  function automatic void release_pair(int p);
+    int unsigned count;
+    count = restore_done[p] ? int'(restore_count[p]) : 0;
+    if (ROLLBACK_EN && (!restore_done[p] || restore_end[p] + 1 != cycle)) begin
+      fail($sformatf("pair %0d: main core released without a restore in the cycle before", p));
+    end
+    if (ROLLBACK_EN && pair_ref[p].running && !reset_requested[p]) begin
+      pair_ref[p].resume_run(count);
+    end else begin
+      if (ROLLBACK_EN && count != 0) begin
+        fail($sformatf("pair %0d: restored count %0d after a reset", p, count));
+      end
+      pair_ref[p].end_run();
+      pair_ref[p].start_run(pair_program[p], count, device_base, device_mask);
+    end
+    reset_requested[p] = 1'b0;
+    restore_done[p]    = 1'b0;
+  endfunction
+
+  // Software pair reset: a write of PAIR_CTRL.RESET that completes
+  function automatic void watch_apb();
+    if (apb_psel_i !== 1'b1 || apb_penable_i !== 1'b1 || apb_pready_i !== 1'b1 ||
+        apb_pwrite_i !== 1'b1 || apb_pslverr_i !== 1'b0) begin
+      return;
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (apb_paddr_i == PAIR_WINDOW_BASE + APB_ADDR_W'(p) * PAIR_WINDOW_STRIDE &&
+          apb_pwdata_i[0] === 1'b1) begin
+        reset_requested[p] = 1'b1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Restart time
+  // ==========================================================================
+
+  // Valid bits always, the rest of a channel only while it is valid
+  function automatic bit outputs_differ(mln_core_out_t main_out, mln_core_out_t shadow_out);
+    if (main_out.fetch_req.valid !== shadow_out.fetch_req.valid ||
+        main_out.data_req.valid !== shadow_out.data_req.valid ||
+        main_out.retire.valid !== shadow_out.retire.valid) begin
+      return 1'b1;
+    end
+    if (main_out.fetch_req.valid === 1'b1 && main_out.fetch_req !== shadow_out.fetch_req) return 1'b1;
+    if (main_out.data_req.valid === 1'b1 && main_out.data_req !== shadow_out.data_req) return 1'b1;
+    return main_out.retire.valid === 1'b1 && main_out.retire !== shadow_out.retire;
+  endfunction
+
+  // AXI transactions of each pair, from the first cycle of AxVALID to the
+  // cycle before the last R beat or the B response
+  function automatic bit bus_busy(int p);
+    bit busy;
+    busy = writes_open[p] != 0;
+    for (int k = 0; k < RD_SRC_N; k++) busy |= reads_open[p][k];
+    if (ar_i.valid === 1'b1 && 32'(ar_i.id[AXI_ID_W-1:AXI_KIND_W]) == p) busy = 1'b1;
+    if (aw_i.valid === 1'b1 && 32'(aw_i.id[AXI_ID_W-1:AXI_KIND_W]) == p) busy = 1'b1;
+    return busy;
+  endfunction
+
+  function automatic void track_bus();
+    if (r_i.valid === 1'b1 && r_ready_i === 1'b1 && r_i.last === 1'b1) begin
+      reads_open[r_i.id[AXI_ID_W-1:AXI_KIND_W]][r_i.id[AXI_KIND_W-1:0]] = 1'b0;
+    end
+    if (b_i.valid === 1'b1 && b_ready_i === 1'b1) begin
+      if (writes_open[b_i.id[AXI_ID_W-1:AXI_KIND_W]] > 0) writes_open[b_i.id[AXI_ID_W-1:AXI_KIND_W]]--;
+    end
+  endfunction
+
+  function automatic void open_bus();
+    if (ar_i.valid === 1'b1 && ar_ready_i === 1'b1) begin
+      reads_open[ar_i.id[AXI_ID_W-1:AXI_KIND_W]][ar_i.id[AXI_KIND_W-1:0]] = 1'b1;
+    end
+    if (aw_i.valid === 1'b1 && aw_ready_i === 1'b1) writes_open[aw_i.id[AXI_ID_W-1:AXI_KIND_W]]++;
+  endfunction
+
+  function automatic void measure_restart(int p);
+    mln_core_in_t main_in;
+    mln_core_in_t shadow_in;
+    main_in   = dcls_core_i[p][ROLE_MAIN];
+    shadow_in = dcls_core_i[p][ROLE_SHADOW];
+
+    // First mismatching output of the run
+    if (!measuring[p] && main_two_back[p].rst_n === 1'b1 && shadow_in.rst_n === 1'b1 &&
+        outputs_differ(out_two_back[p], core_dcls_i[p][ROLE_SHADOW])) begin
+      measuring[p]  = 1'b1;
+      restart[p]    = '{default: 0};
+      restart[p].pair = p;
+      restart[p].mismatch = cycle - SKEW_CYCLES;
+    end
+    if (!measuring[p]) return;
+
+    if (restart[p].fence == 0 && main_in.rst_n !== 1'b1) begin
+      restart[p].fence = cycle;
+      if (cycle != restart[p].mismatch + FENCE_DELAY) begin
+        fail($sformatf(
+             "pair %0d: main output of cycle %0d mismatches, fence in cycle %0d, expected %0d",
+             p,
+             restart[p].mismatch,
+             cycle,
+             restart[p].mismatch + FENCE_DELAY
+             ));
+      end
+    end
+    if (restart[p].fence == 0 && cycle > restart[p].mismatch + FENCE_DELAY) begin
+      fail($sformatf("pair %0d: main output of cycle %0d mismatches and the pair runs on", p,
+                     restart[p].mismatch));
+      measuring[p] = 1'b0;
+      return;
+    end
+    if (restart[p].fence == 0) return;
+
+    if (bus_busy(p)) restart[p].bus_wait++;
+    if (restart[p].restore_first == 0 && main_in.restore.valid === 1'b1) begin
+      restart[p].restore_first = cycle;
+    end
+    if (restart[p].main_release == 0 && main_in.rst_n === 1'b1) restart[p].main_release = cycle;
+
+    if (shadow_in.rst_n === 1'b1 && !shadow_running[p]) begin
+      restart[p].shadow_release = cycle;
+      restart[p].figure = 32'(cycle - restart[p].mismatch) - restart[p].bus_wait;
+      if (restart[p].figure > restart_worst) restart_worst = restart[p].figure;
+      restart_log.push_back(restart[p]);
+      $display("%0t pair %0d restart %0d cycles: mismatch %0d, fence +%0d, restore +%0d, main +%0d, shadow +%0d, bus wait %0d",
+               $time, p, restart[p].figure, restart[p].mismatch,
+               restart[p].fence - restart[p].mismatch,
+               restart[p].restore_first == 0 ? 0 : restart[p].restore_first - restart[p].mismatch,
+               restart[p].main_release - restart[p].mismatch,
+               restart[p].shadow_release - restart[p].mismatch, restart[p].bus_wait);
+      measuring[p] = 1'b0;
     end
   endfunction
 
@@ -132,11 +342,21 @@ module mln_tb_scoreboard
       if (reset_age == 0) begin
         for (int p = 0; p < NUM_PAIRS; p++) begin
           pair_ref[p].abandon();
-          main_running[p] = 1'b0;
-          restore_done[p] = 1'b0;
+          main_running[p]    = 1'b0;
+          shadow_running[p]  = 1'b0;
+          restore_done[p]    = 1'b0;
+          restore_next[p]    = 0;
+          reset_requested[p] = 1'b0;
+          measuring[p]       = 1'b0;
+          writes_open[p]     = 0;
+          for (int k = 0; k < RD_SRC_N; k++) reads_open[p][k] = 1'b0;
         end
       end
     end else begin
+      watch_apb();
+      track_bus();
+      open_bus();
+
       for (int p = 0; p < NUM_PAIRS; p++) begin
         mln_core_in_t main_in;
         main_in = dcls_core_i[p][ROLE_MAIN];
@@ -163,16 +383,19 @@ module mln_tb_scoreboard
         for (int r = 0; r < NUM_ROLES; r++) begin
           if (dcls_core_i[p][r].rst_n !== 1'b1) check_core_idle(p, r, 1'b0);
         end
+        if (!ROLLBACK_EN && main_in.restore !== '0) begin
+          fail($sformatf("pair %0d: restore port not held at zero", p));
+        end
+
+        if (reset_requested[p]) measuring[p] = 1'b0;
+        measure_restart(p);
 
         if (main_in.rst_n !== 1'b1) begin
           if (main_running[p]) begin
             main_running[p] = 1'b0;
             restore_done[p] = 1'b0;
           end
-          if (main_in.restore.valid === 1'b1 && main_in.restore.last === 1'b1) begin
-            restore_done[p]  = 1'b1;
-            restore_count[p] = main_in.restore.value;
-          end
+          if (main_in.restore.valid === 1'b1) take_restore_word(p, main_in.restore);
         end else if (!main_running[p]) begin
           // First cycle of RUN: a request presented now is accepted
           if (main_in.fetch_ready !== 1'b1 || main_in.data_ready !== 1'b1) begin
@@ -183,12 +406,20 @@ module mln_tb_scoreboard
                  main_in.data_ready
                  ));
           end
-          pair_ref[p].end_run();
-          pair_ref[p].start_run(pair_program[p], restore_done[p] ? int'(restore_count[p]) : 0,
-                                device_base, device_mask);
+          release_pair(p);
           pair_ref[p].releases++;
           main_running[p] = 1'b1;
         end
+        shadow_running[p] = dcls_core_i[p][ROLE_SHADOW].rst_n === 1'b1;
+
+        // -------------------------------------------------------------------
+        // Device load answers, the same on every replay
+        // -------------------------------------------------------------------
+        if (main_in.rst_n === 1'b1 && main_in.load_rsp.valid === 1'b1) begin
+          pair_ref[p].check_load_answer(core_retired[p][ROLE_MAIN], main_in.load_rsp.error,
+                                        main_in.load_rsp.data);
+        end
+        pair_ref[p].check_read_order();
 
         // -------------------------------------------------------------------
         // Verified retire stream and fetched lines
@@ -212,6 +443,8 @@ module mln_tb_scoreboard
     for (int p = 0; p < NUM_PAIRS; p++) begin
       main_two_back[p] = main_one_back[p];
       main_one_back[p] = dcls_core_i[p][ROLE_MAIN];
+      out_two_back[p]  = out_one_back[p];
+      out_one_back[p]  = core_dcls_i[p][ROLE_MAIN];
     end
   end
 

@@ -15,6 +15,8 @@ localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_LO    = 12'h018;
 localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_HI    = 12'h01C;
 localparam logic [APB_ADDR_W-1:0] REG_ARB_WEIGHT     = 12'h020;
 localparam logic [APB_ADDR_W-1:0] REG_BUCKET         = 12'h024;
+localparam logic [APB_ADDR_W-1:0] REG_RETRY_WINDOW   = 12'h028;
+localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h02C;
 localparam logic [APB_ADDR_W-1:0] REG_PAIR_BASE      = 12'h100;
 localparam logic [APB_ADDR_W-1:0] REG_PAIR_STRIDE    = 12'h040;
 
@@ -28,7 +30,7 @@ localparam logic [APB_ADDR_W-1:0] RECORD_POP         = 12'h18;
 localparam logic [APB_ADDR_W-1:0] COUNTER_BASE       = 12'h20;
 
 localparam logic [31:0]           ID_VALUE           = 32'h4D4C_4E31;
-localparam logic [31:0]           BUILD_VALUE        = 32'h0000_0040;
+localparam logic [31:0]           BUILD_VALUE        = {30'h0000_0010, SCRUBBER_EN, ROLLBACK_EN};
 localparam logic [31:0]           STATUS_AFTER_RESET = 32'h0000_8000;
 localparam logic [31:0]           STATUS_RUNNING     = 32'h0000_8001;
 
@@ -85,7 +87,8 @@ task automatic load_programs();
   end
 endtask
 
-// Takes effect at the pair's next release from reset
+// Takes effect at the pair's next release from reset, and so does the boot
+// address that tb_top derives from the program
 function automatic void assign_program(int unsigned pair, string name);
   if (name == "") begin
     pair_program[pair] = null;

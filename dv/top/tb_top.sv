@@ -149,23 +149,47 @@ module tb_top
   mln_pair_binds u_pair_binds ();
   mln_regs_binds u_regs_binds ();
 
-  mln_tb_scoreboard u_scoreboard (
+  mln_tb_scoreboard #(
+      .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_scoreboard (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .core_dcls_i  (core_dcls),
       .dcls_core_i  (dcls_core),
       .dcls_trace_i (dcls_trace),
-      .ar_valid_i   (axi_ar.valid),
-      .aw_valid_i   (axi_aw.valid),
-      .w_valid_i    (axi_w.valid),
+      .ar_i         (axi_ar),
+      .ar_ready_i   (axi_ar_ready),
+      .r_i          (axi_r),
+      .aw_i         (axi_aw),
+      .aw_ready_i   (axi_aw_ready),
+      .w_i          (axi_w),
+      .b_i          (axi_b),
       .r_ready_i    (axi_r_ready),
       .b_ready_i    (axi_b_ready),
+      .apb_psel_i   (apb_psel),
+      .apb_penable_i(apb_penable),
+      .apb_pwrite_i (apb_pwrite),
+      .apb_paddr_i  (apb_paddr),
+      .apb_pwdata_i (apb_pwdata),
       .apb_pready_i (apb_pready),
       .apb_pslverr_i(apb_pslverr),
       .apb_prdata_i (apb_prdata),
       .irq_error_i  (irq_error),
       .irq_fatal_i  (irq_fatal)
   );
+
+  // Each pair boots at the first PC of its program. The value follows the
+  // program on the falling edge, so a test may swap programs while the
+  // pair is held in reset.
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (pair_program[p] != null && pair_program[p].size() > 0) begin
+        boot_addr[p] <= pair_program[p].records[0].pc;
+      end else begin
+        boot_addr[p] <= '0;
+      end
+    end
+  end
 
   // ==========================================================================
   // Tests
