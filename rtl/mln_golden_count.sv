@@ -1,0 +1,294 @@
+// ============================================================================
+// mln_golden_count.sv : golden retire count, coded base and delta
+// ============================================================================
+
+module mln_golden_count
+  import mln_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Golden file control
+  input  logic file_count_init_i,
+  input  logic file_count_increment_i,
+  input  logic file_count_fold_block_i,
+  input  logic file_count_fix_i,
+  output logic count_file_busy_o,
+  output logic count_file_written_o,
+
+  // Base and delta as read in the cycle before
+  output logic [ECC_CHECK_W-1:0] count_file_check_syndrome_o,
+  output logic                   count_file_check_single_o,
+  output logic                   count_file_check_double_o,
+
+  // Full count, two cycles after the read
+  output logic [       XLEN-1:0] count_file_sum_o,
+  output logic [ECC_CHECK_W-1:0] count_file_sum_syndrome_o,
+  output logic                   count_file_sum_single_o,
+  output logic                   count_file_sum_double_o
+);
+
+  // ==========================================================================
+  // Sizes and codes
+  // ==========================================================================
+
+  localparam int unsigned DELTA_W       = 4;
+  localparam int unsigned DELTA_CHECK_W = 4;
+  localparam int unsigned DELTA_CODE_W  = DELTA_W + DELTA_CHECK_W;
+
+  localparam logic [DELTA_W-1:0] FOLD_THRESHOLD = 4'd4;
+
+  // Hsiao (8,4) code: data columns are the weight-3 nibbles, data bit 0 first
+  localparam logic [DELTA_W-1:0][DELTA_CHECK_W-1:0] DELTA_COLUMN = {
+    4'b1110, 4'b1101, 4'b1011, 4'b0111
+  };
+
+  // A word rebuilt from a double error keeps check bits 0 and 1 inverted, so
+  // it still decodes as a double error instead of passing as a clean word.
+  localparam logic [ ECC_CODE_W-1:0] BASE_POISON  = ECC_CODE_W'(2'b11) << ECC_DATA_W;
+  localparam logic [DELTA_CODE_W-1:0] DELTA_POISON = DELTA_CODE_W'(2'b11) << DELTA_W;
+
+  function automatic logic [DELTA_CHECK_W-1:0] delta_check(input logic [DELTA_W-1:0] value);
+    logic [DELTA_CHECK_W-1:0] check;
+    check = '0;
+    for (int unsigned i = 0; i < DELTA_W; i++) begin
+      if (value[i]) begin
+        check ^= DELTA_COLUMN[i];
+      end
+    end
+    return check;
+  endfunction
+
+  function automatic logic [DELTA_CODE_W-1:0] delta_encode(input logic [DELTA_W-1:0] value);
+    return {delta_check(value), value};
+  endfunction
+
+  // ==========================================================================
+  // Stored words
+  // ==========================================================================
+
+  logic [  ECC_CODE_W-1:0] base_code_q;
+  logic [DELTA_CODE_W-1:0] delta_code_q;
+
+  // ==========================================================================
+  // Delta decode
+  // ==========================================================================
+
+  logic [DELTA_CHECK_W-1:0] delta_syndrome;
+  logic [      DELTA_W-1:0] delta_value;
+  logic                     delta_single;
+  logic                     delta_double;
+
+  // Every odd-weight syndrome is a column of the code
+  assign delta_syndrome = delta_code_q[DELTA_CODE_W-1:DELTA_W] ^ delta_check(delta_code_q[DELTA_W-1:0]);
+  assign delta_single   = ^delta_syndrome;
+  assign delta_double   = |delta_syndrome && !delta_single;
+
+  for (genvar i = 0; i < DELTA_W; i++) begin : g_delta_correct
+    assign delta_value[i] = delta_code_q[i] ^ (delta_syndrome == DELTA_COLUMN[i]);
+  end
+
+  // ==========================================================================
+  // Base decode
+  // ==========================================================================
+
+  logic [   ECC_DATA_W-1:0] base_value;
+  logic [  ECC_CHECK_W-1:0] base_syndrome;
+  logic                     base_single;
+  logic                     base_double;
+
+  mln_secded_dec u_base_dec (
+    .code_i        (base_code_q),
+    .data_o        (base_value),
+    .syndrome_o    (base_syndrome),
+    .single_error_o(base_single),
+    .double_error_o(base_double)
+  );
+
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+
+  logic fold_a_q;
+  logic fold_b_q;
+  logic fold_start;
+
+  assign fold_start = (delta_value >= FOLD_THRESHOLD) && !delta_double && !fold_a_q && !fold_b_q
+                    && !file_count_fold_block_i && !file_count_init_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_a_q <= 1'b0;
+      fold_b_q <= 1'b0;
+    end else begin
+      fold_a_q <= fold_start;
+      fold_b_q <= fold_a_q && !file_count_init_i;
+    end
+  end
+
+  logic [   ECC_DATA_W-1:0] read_base_q;
+  logic [  ECC_CHECK_W-1:0] read_base_syndrome_q;
+  logic                     read_base_single_q;
+  logic                     read_base_double_q;
+  logic [      DELTA_W-1:0] read_delta_q;
+  logic [DELTA_CHECK_W-1:0] read_delta_syndrome_q;
+  logic                     read_delta_single_q;
+  logic                     read_delta_double_q;
+
+  // The read and sum stages load in every cycle, which keeps the restore
+  // level off their enables. A scrub write-back still finds its own word here
+  // two cycles after the read, because any write in between cancels it.
+  always_ff @(posedge clk_i) begin
+    read_base_q           <= base_value;
+    read_base_syndrome_q  <= base_syndrome;
+    read_base_single_q    <= base_single;
+    read_base_double_q    <= base_double;
+    read_delta_q          <= delta_value;
+    read_delta_syndrome_q <= delta_syndrome;
+    read_delta_single_q   <= delta_single;
+    read_delta_double_q   <= delta_double;
+  end
+
+  // Merged findings, the base syndrome first
+  logic [ECC_CHECK_W-1:0] read_syndrome;
+  logic                   read_single;
+  logic                   read_double;
+
+  assign read_syndrome = |read_base_syndrome_q ? read_base_syndrome_q
+                                               : ECC_CHECK_W'(read_delta_syndrome_q);
+  assign read_double   = read_base_double_q || read_delta_double_q;
+  assign read_single   = !read_double && (read_base_single_q || read_delta_single_q);
+
+  // ==========================================================================
+  // Sum stage
+  // ==========================================================================
+
+  // Only the lowest chunk is added here. Its carry ripples through the other
+  // chunks in the next cycle by their all-ones flags, because a 64-bit add
+  // behind the flops misses the clock.
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS  = XLEN / CHUNK_W;
+
+  logic [     CHUNKS-1:0][CHUNK_W-1:0] sum_chunk_q;
+  logic [     CHUNKS-2:1]              sum_ones_q;
+  logic                                sum_carry_q;
+  logic [ECC_CHECK_W-1:0]              sum_syndrome_q;
+  logic                                sum_single_q;
+  logic                                sum_double_q;
+
+  always_ff @(posedge clk_i) begin
+    {sum_carry_q, sum_chunk_q[0]} <= {1'b0, read_base_q[CHUNK_W-1:0]} + (CHUNK_W + 1)'(read_delta_q);
+    for (int unsigned k = 1; k < CHUNKS; k++) begin
+      sum_chunk_q[k] <= read_base_q[k*CHUNK_W+:CHUNK_W];
+    end
+    for (int unsigned k = 1; k + 1 < CHUNKS; k++) begin
+      sum_ones_q[k] <= &read_base_q[k*CHUNK_W+:CHUNK_W];
+    end
+    sum_syndrome_q <= read_syndrome;
+    sum_single_q   <= read_single;
+    sum_double_q   <= read_double;
+  end
+
+  logic [CHUNKS-1:0][CHUNK_W-1:0] sum_chunk;
+  logic [CHUNKS-1:1]              sum_carry;
+  logic [      XLEN-1:0]          sum;
+
+  assign sum_carry[1] = sum_carry_q;
+
+  for (genvar k = 2; k < CHUNKS; k++) begin : g_carry
+    assign sum_carry[k] = sum_carry[k-1] && sum_ones_q[k-1];
+  end
+
+  assign sum_chunk[0] = sum_chunk_q[0];
+
+  for (genvar k = 1; k < CHUNKS; k++) begin : g_chunk
+    assign sum_chunk[k] = sum_chunk_q[k] + CHUNK_W'(sum_carry[k]);
+  end
+
+  assign sum = XLEN'(sum_chunk);
+
+  // ==========================================================================
+  // Base write
+  // ==========================================================================
+
+  logic [ECC_DATA_W-1:0] base_encode_data;
+  logic [ECC_CODE_W-1:0] base_encoded;
+  logic                  base_fix;
+
+  assign base_encode_data = fold_b_q ? sum : read_base_q;
+  assign base_fix         = file_count_fix_i && read_base_single_q;
+
+  mln_secded_enc u_base_enc (
+    .data_i(base_encode_data),
+    .code_o(base_encoded)
+  );
+
+  // Plain always blocks hold the coded words because the backdoor tasks
+  // write them too, and always_ff allows no second writer.
+  always @(posedge clk_i) begin
+    if (file_count_init_i) begin
+      base_code_q <= '0;
+    end else if (fold_b_q) begin
+      base_code_q <= base_encoded ^ (sum_double_q ? BASE_POISON : '0);
+    end else if (base_fix) begin
+      base_code_q <= base_encoded;
+    end
+  end
+
+  // ==========================================================================
+  // Delta write
+  // ==========================================================================
+
+  // A fold takes the whole delta, and the delta restarts at this cycle's
+  // increment. The delta then stays below the threshold until the fold ends.
+  always @(posedge clk_i) begin
+    if (file_count_init_i) begin
+      delta_code_q <= '0;
+    end else if (fold_start) begin
+      delta_code_q <= delta_encode(DELTA_W'(file_count_increment_i));
+    end else if (file_count_increment_i) begin
+      delta_code_q <= delta_encode(delta_value + 1'b1) ^ (delta_double ? DELTA_POISON : '0);
+    end else if (file_count_fix_i && read_delta_single_q) begin
+      delta_code_q <= delta_encode(read_delta_q);
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign count_file_busy_o    = fold_a_q || fold_b_q;
+  assign count_file_written_o = fold_start || file_count_increment_i || fold_b_q;
+
+  assign count_file_check_syndrome_o = read_syndrome;
+  assign count_file_check_single_o   = read_single;
+  assign count_file_check_double_o   = read_double;
+
+  assign count_file_sum_o          = sum;
+  assign count_file_sum_syndrome_o = sum_syndrome_q;
+  assign count_file_sum_single_o   = sum_single_q;
+  assign count_file_sum_double_o   = sum_double_q;
+
+`ifndef SYNTHESIS
+
+  // ==========================================================================
+  // Simulation backdoor
+  // ==========================================================================
+
+  task automatic backdoor_flip_base(input int position);
+    if (position < 0 || position >= int'(ECC_CODE_W)) begin
+      $fatal(1, "backdoor_flip_base(%0d) outside %0d bits", position, ECC_CODE_W);
+    end
+    base_code_q[position] = ~base_code_q[position];
+  endtask
+
+  task automatic backdoor_flip_delta(input int position);
+    if (position < 0 || position >= int'(DELTA_CODE_W)) begin
+      $fatal(1, "backdoor_flip_delta(%0d) outside %0d bits", position, DELTA_CODE_W);
+    end
+    delta_code_q[position] = ~delta_code_q[position];
+  endtask
+
+`endif
+
+endmodule

@@ -1,0 +1,576 @@
+// ============================================================================
+// mln_golden_file.sv : committed architectural state for rollback
+// ============================================================================
+
+module mln_golden_file
+  import mln_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Reset vector, written into the PC word at each initialisation
+  input logic [XLEN-1:0] boot_golden_pc_i,
+
+  // Pair control
+  input  logic              ctrl_golden_init_i,
+  output logic              golden_ctrl_init_done_o,
+  input  logic              ctrl_golden_restore_i,
+  output mln_restore_t      golden_core_restore_o,
+  output mln_golden_error_t golden_ctrl_error_o,
+  output logic              golden_ctrl_unusable_o,
+
+  // Committed records from the commit queue output, at most one per cycle
+  input mln_retire_t cq_golden_commit_i,
+
+  // Scrubber
+  input  mln_golden_scrub_req_t scrub_golden_req_i,
+  output logic                  golden_scrub_ack_o,
+  output mln_event_t            golden_scrub_event_o
+);
+
+  // ==========================================================================
+  // Targets
+  // ==========================================================================
+
+  localparam logic [GOLDEN_RF_IDX_W-1:0] INIT_LAST_ROW = GOLDEN_RF_IDX_W'(GOLDEN_RF_ROWS - 1);
+
+  function automatic logic is_rf_target(input logic [RESTORE_TARGET_W-1:0] target);
+    return !target[RESTORE_TARGET_W-1] && (target[GOLDEN_RF_IDX_W-1:0] != '0);
+  endfunction
+
+  // Targets above 80 are never requested, and they read the count
+  function automatic logic is_count_target(input logic [RESTORE_TARGET_W-1:0] target);
+    return target[RESTORE_TARGET_W-1] && (target[RESTORE_TARGET_W-2:CSR_SLOT_W] != '0);
+  endfunction
+
+  // ==========================================================================
+  // Initialisation
+  // ==========================================================================
+
+  logic                       init_start;
+  logic                       init_active_q;
+  logic [GOLDEN_RF_IDX_W-1:0] init_row_q;
+
+  assign init_start = ctrl_golden_init_i;
+
+  // The block reset starts an initialisation by itself
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_active_q <= 1'b1;
+      init_row_q    <= '0;
+    end else if (init_start) begin
+      init_active_q <= 1'b1;
+      init_row_q    <= '0;
+    end else if (init_active_q) begin
+      init_active_q <= init_row_q != INIT_LAST_ROW;
+      init_row_q    <= init_row_q + 1'b1;
+    end
+  end
+
+  assign golden_ctrl_init_done_o = !init_active_q;
+
+  // ==========================================================================
+  // Commit stage
+  // ==========================================================================
+
+  logic        commit_valid_q;
+
+  // The record's own PC is not part of the golden state
+  /* verilator lint_off UNUSEDSIGNAL */
+  mln_retire_t commit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+    end else begin
+      commit_valid_q <= cq_golden_commit_i.valid && !init_start && !init_active_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cq_golden_commit_i.valid) begin
+      commit_q <= cq_golden_commit_i;
+    end
+  end
+
+  // Words written by the registered record
+  logic                        rd_write;
+  logic [RESTORE_TARGET_W-1:0] rd_target;
+  logic                        csr_write;
+  logic [RESTORE_TARGET_W-1:0] csr_target;
+  logic                        pc_write;
+
+  assign rd_write   = commit_valid_q && commit_q.rd_valid
+                    && (commit_q.rd_file == REG_FILE_F || commit_q.rd_index != '0);
+  assign rd_target  = {1'b0, commit_q.rd_file == REG_FILE_F, commit_q.rd_index};
+  assign csr_write  = commit_valid_q && commit_q.csr_valid;
+  assign csr_target = RESTORE_CSR_BASE | RESTORE_TARGET_W'(commit_q.csr_slot);
+  assign pc_write   = commit_valid_q && commit_q.last;
+
+  logic [ECC_CODE_W-1:0] rd_code;
+  logic [ECC_CODE_W-1:0] csr_code;
+  logic [ECC_DATA_W-1:0] pc_data;
+  logic [ECC_CODE_W-1:0] pc_code;
+
+  assign pc_data = init_active_q ? boot_golden_pc_i : commit_q.next_pc;
+
+  mln_secded_enc u_rd_enc (
+    .data_i(commit_q.rd_value),
+    .code_o(rd_code)
+  );
+
+  mln_secded_enc u_csr_enc (
+    .data_i(commit_q.csr_value),
+    .code_o(csr_code)
+  );
+
+  mln_secded_enc u_pc_enc (
+    .data_i(pc_data),
+    .code_o(pc_code)
+  );
+
+  // ==========================================================================
+  // Retire count
+  // ==========================================================================
+
+  logic                   count_busy;
+  logic                   count_written;
+  logic                   count_fix;
+  logic [ECC_CHECK_W-1:0] count_check_syndrome;
+  logic                   count_check_single;
+  logic                   count_check_double;
+  logic [       XLEN-1:0] count_sum;
+  logic [ECC_CHECK_W-1:0] count_sum_syndrome;
+  logic                   count_sum_single;
+  logic                   count_sum_double;
+
+  mln_golden_count u_count (
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .file_count_init_i          (init_start || init_active_q),
+    .file_count_increment_i     (pc_write),
+    .file_count_fold_block_i    (ctrl_golden_restore_i),
+    .file_count_fix_i           (count_fix),
+    .count_file_busy_o          (count_busy),
+    .count_file_written_o       (count_written),
+    .count_file_check_syndrome_o(count_check_syndrome),
+    .count_file_check_single_o  (count_check_single),
+    .count_file_check_double_o  (count_check_double),
+    .count_file_sum_o           (count_sum),
+    .count_file_sum_syndrome_o  (count_sum_syndrome),
+    .count_file_sum_single_o    (count_sum_single),
+    .count_file_sum_double_o    (count_sum_double)
+  );
+
+  // Words written in this cycle by the registered record and the count
+  typedef struct packed {
+    logic                        rd;
+    logic [RESTORE_TARGET_W-1:0] rd_target;
+    logic                        csr;
+    logic [RESTORE_TARGET_W-1:0] csr_target;
+    logic                        pc;
+    logic                        count;
+  } commit_writes_t;
+
+  commit_writes_t commit_writes;
+
+  assign commit_writes = '{
+    rd:         rd_write,
+    rd_target:  rd_target,
+    csr:        csr_write,
+    csr_target: csr_target,
+    pc:         pc_write,
+    count:      count_written
+  };
+
+  // A scrub write-back is cancelled by any commit write to its word from the
+  // cycle of the scrub read on
+  function automatic logic commit_hits(input commit_writes_t writes,
+                                       input logic [RESTORE_TARGET_W-1:0] target);
+    return (writes.rd && target == writes.rd_target)
+        || (writes.csr && target == writes.csr_target)
+        || (writes.pc && target == RESTORE_PC)
+        || (writes.count && is_count_target(target));
+  endfunction
+
+  // ==========================================================================
+  // Restore sequencing
+  // ==========================================================================
+
+  logic                        stream_active_q;
+  logic                        stream_done_q;
+  logic [RESTORE_TARGET_W-1:0] stream_target_q;
+  logic                        stream_quiet;
+  logic                        stream_start;
+  logic                        stream_issue;
+  logic [RESTORE_TARGET_W-1:0] stream_issue_target;
+  logic                        stream_stop;
+
+  logic                        read_valid_q;
+  logic                        scrub_wb_valid_q;
+  logic [RESTORE_TARGET_W-1:0] scrub_target_q;
+
+  // The first word waits for every write in flight, so the stream reads the
+  // state of the last committed instruction
+  assign stream_quiet = !commit_valid_q && !count_busy && !read_valid_q && !scrub_wb_valid_q
+                      && !init_active_q;
+  assign stream_start = ctrl_golden_restore_i && !stream_active_q && !stream_done_q
+                      && stream_quiet && !init_start;
+  assign stream_issue = ctrl_golden_restore_i && (stream_active_q || stream_start) && !init_start;
+  assign stream_issue_target = stream_active_q ? stream_target_q : RESTORE_PC;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_active_q <= 1'b0;
+      stream_done_q   <= 1'b0;
+      stream_target_q <= '0;
+    end else if (!ctrl_golden_restore_i || init_start) begin
+      stream_active_q <= 1'b0;
+      stream_done_q   <= 1'b0;
+      stream_target_q <= '0;
+    end else if (stream_stop) begin
+      stream_active_q <= 1'b0;
+      stream_done_q   <= 1'b1;
+    end else if (stream_issue) begin
+      stream_active_q <= stream_issue_target != RESTORE_COUNT;
+      stream_done_q   <= stream_issue_target == RESTORE_COUNT;
+      stream_target_q <= stream_issue_target + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Scrub acknowledge
+  // ==========================================================================
+
+  logic scrub_ack;
+
+  assign scrub_ack = scrub_golden_req_i.valid && !ctrl_golden_restore_i && !init_active_q
+                   && !init_start;
+  assign golden_scrub_ack_o = scrub_ack;
+
+  // ==========================================================================
+  // Read issue
+  // ==========================================================================
+
+  logic                        read_issue;
+  logic [RESTORE_TARGET_W-1:0] read_issue_target;
+  logic [      ECC_CODE_W-1:0] pc_code_q;
+  logic [      ECC_CODE_W-1:0] csr_code_q [CSR_SLOTS];
+
+  assign read_issue        = stream_issue || scrub_ack;
+  assign read_issue_target = stream_issue ? stream_issue_target : scrub_golden_req_i.target;
+
+  logic                        read_scrub_q;
+  logic                        read_cancel_q;
+  logic [RESTORE_TARGET_W-1:0] read_target_q;
+  logic [      ECC_CODE_W-1:0] read_flop_word_q;
+
+  // A stream word issued while the word before it shows a double error is
+  // dropped, so nothing after that word is sent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= (scrub_ack || (stream_issue && !stream_stop)) && !init_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_issue) begin
+      read_scrub_q     <= scrub_ack;
+      read_cancel_q    <= scrub_ack && commit_hits(commit_writes, read_issue_target);
+      read_target_q    <= read_issue_target;
+      read_flop_word_q <= (read_issue_target == RESTORE_PC) ? pc_code_q
+                                                            : csr_code_q[read_issue_target[CSR_SLOT_W-1:0]];
+    end
+  end
+
+  // ==========================================================================
+  // Register file
+  // ==========================================================================
+
+  logic                       rf_write;
+  logic [GOLDEN_RF_IDX_W-1:0] rf_waddr;
+  logic [     ECC_CODE_W-1:0] rf_wdata;
+  logic [     ECC_CODE_W-1:0] rf_rdata;
+  logic                       rf_fix;
+  logic [     ECC_CODE_W-1:0] fix_code;
+
+  always_comb begin
+    rf_write = 1'b1;
+    rf_waddr = scrub_target_q[GOLDEN_RF_IDX_W-1:0];
+    rf_wdata = fix_code;
+    if (init_active_q) begin
+      rf_waddr = init_row_q;
+      rf_wdata = '0;
+    end else if (rd_write) begin
+      rf_waddr = rd_target[GOLDEN_RF_IDX_W-1:0];
+      rf_wdata = rd_code;
+    end else begin
+      rf_write = rf_fix;
+    end
+  end
+
+  mln_rf_1r1w #(
+    .DEPTH(GOLDEN_RF_ROWS),
+    .WIDTH(ECC_CODE_W)
+  ) u_rf (
+    .clk_i  (clk_i),
+    .re_i   (read_issue && is_rf_target(read_issue_target)),
+    .raddr_i(read_issue_target[GOLDEN_RF_IDX_W-1:0]),
+    .rdata_o(rf_rdata),
+    .we_i   (rf_write),
+    .waddr_i(rf_waddr),
+    .wdata_i(rf_wdata)
+  );
+
+  // ==========================================================================
+  // Check stage
+  // ==========================================================================
+
+  logic [ ECC_CODE_W-1:0] check_code;
+  logic [ ECC_DATA_W-1:0] check_data;
+  logic [ECC_CHECK_W-1:0] check_syndrome;
+  logic                   check_single;
+  logic                   check_double;
+
+  assign check_code = is_rf_target(read_target_q) ? rf_rdata : read_flop_word_q;
+
+  mln_secded_dec u_check_dec (
+    .code_i        (check_code),
+    .data_o        (check_data),
+    .syndrome_o    (check_syndrome),
+    .single_error_o(check_single),
+    .double_error_o(check_double)
+  );
+
+  // The stream takes the full count, the scrubber checks base and delta
+  logic                   stream_word;
+  logic                   scrub_word;
+  logic                   read_count;
+  logic [ ECC_DATA_W-1:0] word_data;
+  logic [ECC_CHECK_W-1:0] word_syndrome;
+  logic                   word_single;
+  logic                   word_double;
+
+  assign stream_word = read_valid_q && !read_scrub_q;
+  assign scrub_word  = read_valid_q && read_scrub_q;
+  assign read_count  = is_count_target(read_target_q);
+
+  always_comb begin
+    word_data     = check_data;
+    word_syndrome = check_syndrome;
+    word_single   = check_single;
+    word_double   = check_double;
+    if (read_count && read_scrub_q) begin
+      word_syndrome = count_check_syndrome;
+      word_single   = count_check_single;
+      word_double   = count_check_double;
+    end else if (read_count) begin
+      word_data     = count_sum;
+      word_syndrome = count_sum_syndrome;
+      word_single   = count_sum_single;
+      word_double   = count_sum_double;
+    end
+  end
+
+  assign stream_stop = stream_word && word_double && ctrl_golden_restore_i;
+
+  // ==========================================================================
+  // Restore port
+  // ==========================================================================
+
+  logic                        restore_send;
+  logic                        restore_valid_q;
+  logic                        restore_last_q;
+  logic [RESTORE_TARGET_W-1:0] restore_target_q;
+  logic [            XLEN-1:0] restore_value_q;
+
+  logic                        error_send;
+  logic                        error_valid_q;
+  logic                        error_double_q;
+  logic [RESTORE_TARGET_W-1:0] error_target_q;
+  logic [     ECC_CHECK_W-1:0] error_syndrome_q;
+
+  assign restore_send = stream_word && !word_double && ctrl_golden_restore_i && !init_start;
+  assign error_send   = stream_word && (word_single || word_double) && ctrl_golden_restore_i
+                      && !init_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_valid_q <= 1'b0;
+      restore_last_q  <= 1'b0;
+      error_valid_q   <= 1'b0;
+    end else begin
+      restore_valid_q <= restore_send;
+      restore_last_q  <= restore_send && read_count;
+      error_valid_q   <= error_send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restore_send) begin
+      restore_target_q <= read_target_q;
+      restore_value_q  <= word_data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (error_send) begin
+      error_double_q   <= word_double;
+      error_target_q   <= read_target_q;
+      error_syndrome_q <= word_syndrome;
+    end
+  end
+
+  // The flags also see the level in their own cycle, so no word reaches the
+  // cores once the level has dropped
+  always_comb begin
+    golden_core_restore_o.valid  = restore_valid_q && ctrl_golden_restore_i;
+    golden_core_restore_o.last   = restore_last_q && ctrl_golden_restore_i;
+    golden_core_restore_o.target = restore_target_q;
+    golden_core_restore_o.value  = restore_value_q;
+
+    golden_ctrl_error_o.valid         = error_valid_q && ctrl_golden_restore_i;
+    golden_ctrl_error_o.uncorrectable = error_double_q;
+    golden_ctrl_error_o.target        = error_target_q;
+    golden_ctrl_error_o.syndrome      = error_syndrome_q;
+  end
+
+  // ==========================================================================
+  // Scrub findings and write-back
+  // ==========================================================================
+
+  logic                        scrub_found;
+  logic                        event_valid_q;
+  logic                        event_double_q;
+  logic [     ECC_CHECK_W-1:0] event_syndrome_q;
+
+  logic                        scrub_wb_cancel_q;
+  logic [      ECC_DATA_W-1:0] scrub_wb_data_q;
+  logic                        scrub_fix_allowed;
+
+  assign scrub_found = scrub_word && (word_single || word_double) && !init_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_wb_valid_q <= 1'b0;
+      event_valid_q    <= 1'b0;
+    end else begin
+      scrub_wb_valid_q <= scrub_found && word_single;
+      event_valid_q    <= scrub_found;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_found) begin
+      event_double_q    <= word_double;
+      event_syndrome_q  <= word_syndrome;
+      scrub_target_q    <= read_target_q;
+      scrub_wb_cancel_q <= read_cancel_q || commit_hits(commit_writes, read_target_q);
+      scrub_wb_data_q   <= word_data;
+    end
+  end
+
+  always_comb begin
+    golden_scrub_event_o          = '0;
+    golden_scrub_event_o.valid    = event_valid_q;
+    golden_scrub_event_o.kind     = event_double_q ? EVT_GOLDEN_DOUBLE : EVT_GOLDEN_SINGLE;
+    golden_scrub_event_o.syndrome = event_syndrome_q;
+    golden_scrub_event_o.set      = scrub_target_q;
+  end
+
+  // Commits keep the register file port, and a write-back that meets one there
+  // is dropped
+  assign scrub_fix_allowed = scrub_wb_valid_q && !scrub_wb_cancel_q && !commit_hits(commit_writes, scrub_target_q)
+                           && !init_active_q;
+  assign rf_fix    = scrub_fix_allowed && is_rf_target(scrub_target_q) && !rd_write;
+  assign count_fix = scrub_fix_allowed && is_count_target(scrub_target_q);
+
+  mln_secded_enc u_fix_enc (
+    .data_i(scrub_wb_data_q),
+    .code_o(fix_code)
+  );
+
+  // ==========================================================================
+  // Unusable flag
+  // ==========================================================================
+
+  logic unusable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unusable_q <= 1'b0;
+    end else if (init_start) begin
+      unusable_q <= 1'b0;
+    end else if (event_valid_q && event_double_q) begin
+      unusable_q <= 1'b1;
+    end
+  end
+
+  assign golden_ctrl_unusable_o = unusable_q;
+
+  // ==========================================================================
+  // PC and CSR words
+  // ==========================================================================
+
+  logic pc_fix;
+
+  assign pc_fix = scrub_fix_allowed && scrub_target_q == RESTORE_PC;
+
+  // Plain always blocks hold the flop words because the backdoor tasks write
+  // them too, and always_ff allows no second writer.
+  always @(posedge clk_i) begin
+    if (init_active_q) begin
+      pc_code_q <= pc_code;
+    end else if (pc_write) begin
+      pc_code_q <= pc_code;
+    end else if (pc_fix) begin
+      pc_code_q <= fix_code;
+    end
+  end
+
+  for (genvar slot = 0; slot < CSR_SLOTS; slot++) begin : g_csr
+    localparam logic [RESTORE_TARGET_W-1:0] TARGET = RESTORE_TARGET_W'(int'(RESTORE_CSR_BASE) + slot);
+
+    always @(posedge clk_i) begin
+      if (init_active_q) begin
+        csr_code_q[slot] <= '0;
+      end else if (csr_write && csr_target == TARGET) begin
+        csr_code_q[slot] <= csr_code;
+      end else if (scrub_fix_allowed && scrub_target_q == TARGET) begin
+        csr_code_q[slot] <= fix_code;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+
+  // ==========================================================================
+  // Simulation backdoor
+  // ==========================================================================
+
+  task automatic backdoor_flip(input int target, input int position);
+    if (target < 0 || target >= int'(GOLDEN_WORDS) || position < 0 || position >= int'(ECC_CODE_W)) begin
+      $fatal(1, "backdoor_flip(%0d, %0d) outside %0d words of %0d bits", target, position,
+             GOLDEN_WORDS, ECC_CODE_W);
+    end
+    if (target == int'(RESTORE_PC)) begin
+      pc_code_q[position] = ~pc_code_q[position];
+    end else if (target < int'(RESTORE_CSR_BASE)) begin
+      u_rf.backdoor_flip(target, position);
+    end else if (target < int'(RESTORE_COUNT)) begin
+      csr_code_q[target-int'(RESTORE_CSR_BASE)][position] = ~csr_code_q[target-int'(RESTORE_CSR_BASE)][position];
+    end else begin
+      u_count.backdoor_flip_base(position);
+    end
+  endtask
+
+  task automatic backdoor_flip_delta(input int position);
+    u_count.backdoor_flip_delta(position);
+  endtask
+
+`endif
+
+endmodule
