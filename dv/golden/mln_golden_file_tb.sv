@@ -1,0 +1,974 @@
+// ============================================================================
+// mln_golden_file_tb.sv : golden file commits, restore, scrub and errors
+// ============================================================================
+
+module mln_golden_file_tb;
+  import mln_pkg::*;
+  import mln_ecc_ref_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned WATCHDOG_CYCLES     = 400000;
+  localparam int unsigned INIT_CYCLES         = 64;
+  localparam int unsigned RESTORE_LATENCY_MAX = 4;
+  localparam int unsigned STREAM_TIMEOUT      = 200;
+  localparam int unsigned COUNT_TARGET        = 80;
+  localparam int unsigned DELTA_CODE_W        = 8;
+
+  // Delta code of section 6.6: check bit k of a data bit is bit k of its
+  // column, check bits have unit columns
+  localparam logic [7:0][3:0] DELTA_H = {
+    4'b1000, 4'b0100, 4'b0010, 4'b0001, 4'b1110, 4'b1101, 4'b1011, 4'b0111
+  };
+
+  // ==========================================================================
+  // Clock, reset, watchdog
+  // ==========================================================================
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic [XLEN-1:0]       boot_pc;
+  logic                  init;
+  logic                  init_done;
+  logic                  restore_level;
+  mln_restore_t          restore;
+  mln_golden_error_t     restore_error;
+  logic                  unusable;
+  mln_retire_t           commit;
+  mln_golden_scrub_req_t scrub_req;
+  logic                  scrub_ack;
+  mln_event_t            scrub_event;
+
+  mln_golden_file_binds u_binds ();
+
+  mln_golden_file u_dut (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .boot_golden_pc_i       (boot_pc),
+    .ctrl_golden_init_i     (init),
+    .golden_ctrl_init_done_o(init_done),
+    .ctrl_golden_restore_i  (restore_level),
+    .golden_core_restore_o  (restore),
+    .golden_ctrl_error_o    (restore_error),
+    .golden_ctrl_unusable_o (unusable),
+    .cq_golden_commit_i     (commit),
+    .scrub_golden_req_i     (scrub_req),
+    .golden_scrub_ack_o     (scrub_ack),
+    .golden_scrub_event_o   (scrub_event)
+  );
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // Values of the 81 words, and the check bits flipped in each stored word
+  logic [XLEN-1:0]        ref_word      [GOLDEN_WORDS];
+  logic [ECC_CHECK_W-1:0] ref_syndrome  [GOLDEN_WORDS];
+  int unsigned            ref_flips     [GOLDEN_WORDS];
+  logic [3:0]             ref_delta_syndrome;
+  int unsigned            ref_delta_flips;
+  int unsigned            ref_count_since_fold;
+
+  int unsigned errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void ref_reset();
+    for (int target = 0; target < int'(GOLDEN_WORDS); target++) begin
+      ref_word[target]     = '0;
+      ref_syndrome[target] = '0;
+      ref_flips[target]    = 0;
+    end
+    ref_word[0]          = boot_pc;
+    ref_delta_syndrome   = '0;
+    ref_delta_flips      = 0;
+    ref_count_since_fold = 0;
+  endfunction
+
+  function automatic void ref_clear_flips(input int target);
+    ref_syndrome[target] = '0;
+    ref_flips[target]    = 0;
+  endfunction
+
+  // The delta is rewritten by every count, which corrects a single error in
+  // it. Every fourth count folds it into the base, which corrects the base.
+  function automatic void ref_commit(input mln_retire_t record);
+    if (record.rd_valid && (record.rd_file == REG_FILE_F || record.rd_index != 0)) begin
+      int target;
+      target = (record.rd_file == REG_FILE_F ? 32 : 0) + int'(record.rd_index);
+      ref_word[target] = record.rd_value;
+      ref_clear_flips(target);
+    end
+    if (record.csr_valid) begin
+      int target;
+      target = 64 + int'(record.csr_slot);
+      ref_word[target] = record.csr_value;
+      ref_clear_flips(target);
+    end
+    if (record.last) begin
+      ref_word[0] = record.next_pc;
+      ref_clear_flips(0);
+      ref_word[COUNT_TARGET]++;
+      if (ref_delta_flips == 1) begin
+        ref_delta_syndrome = '0;
+        ref_delta_flips    = 0;
+      end
+      ref_count_since_fold++;
+      if (ref_count_since_fold == 4) begin
+        ref_count_since_fold = 0;
+        if (ref_flips[COUNT_TARGET] == 1) ref_clear_flips(COUNT_TARGET);
+      end
+    end
+  endfunction
+
+  function automatic logic [ECC_CHECK_W-1:0] expected_syndrome(input int target);
+    if (target == int'(COUNT_TARGET) && ref_syndrome[target] == '0) begin
+      return ECC_CHECK_W'(ref_delta_syndrome);
+    end
+    return ref_syndrome[target];
+  endfunction
+
+  function automatic bit expected_double(input int target);
+    if (target == int'(COUNT_TARGET)) return ref_flips[target] >= 2 || ref_delta_flips >= 2;
+    return ref_flips[target] >= 2;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  function automatic mln_retire_t random_record(input bit last);
+    mln_retire_t record;
+    record           = '0;
+    record.valid     = 1'b1;
+    record.last      = last;
+    record.pc        = {$urandom(), $urandom()};
+    record.next_pc   = last ? {$urandom(), $urandom()} : {$urandom(), $urandom()};
+    record.rd_valid  = $urandom_range(0, 9) < 7;
+    record.rd_file   = mln_reg_file_e'($urandom_range(0, 1));
+    record.rd_index  = 5'($urandom_range(0, 31));
+    record.rd_value  = {$urandom(), $urandom()};
+    record.csr_valid = $urandom_range(0, 9) < 3;
+    record.csr_slot  = CSR_SLOT_W'($urandom_range(0, 15));
+    record.csr_value = {$urandom(), $urandom()};
+    return record;
+  endfunction
+
+  // A record that writes exactly the given word
+  function automatic mln_retire_t record_for(input int target);
+    mln_retire_t record;
+    record = '0;
+    record.valid = 1'b1;
+    record.pc    = {$urandom(), $urandom()};
+    if (target == 0 || target == int'(COUNT_TARGET)) begin
+      record.last    = 1'b1;
+      record.next_pc = {$urandom(), $urandom()};
+    end else if (target < 64) begin
+      record.rd_valid = 1'b1;
+      record.rd_file  = target >= 32 ? REG_FILE_F : REG_FILE_X;
+      record.rd_index = 5'(target % 32);
+      record.rd_value = {$urandom(), $urandom()};
+    end else begin
+      record.csr_valid = 1'b1;
+      record.csr_slot  = CSR_SLOT_W'(target - 64);
+      record.csr_value = {$urandom(), $urandom()};
+    end
+    return record;
+  endfunction
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  // Records on consecutive cycles, with a gap between them now and then
+  task automatic commit_burst(input int unsigned records, input int unsigned gap_percent);
+    int unsigned sent;
+    sent = 0;
+    while (sent < records) begin
+      @(posedge clk);
+      #1;
+      if ($urandom_range(1, 100) > gap_percent) begin
+        commit = random_record($urandom_range(0, 3) != 0);
+        ref_commit(commit);
+        sent++;
+      end else begin
+        commit = '0;
+      end
+    end
+    @(posedge clk);
+    #1;
+    commit = '0;
+  endtask
+
+  task automatic pulse_init();
+    @(posedge clk);
+    #1;
+    init = 1'b1;
+    @(posedge clk);
+    #1;
+    init = 1'b0;
+    ref_reset();
+  endtask
+
+  task automatic wait_init_done();
+    int unsigned waited;
+    waited = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (waited > 2 * INIT_CYCLES) begin
+        fail("initialisation does not end");
+        return;
+      end
+    end
+  endtask
+
+  task automatic flip(input int target, input int position);
+    u_dut.backdoor_flip(target, position);
+    ref_syndrome[target] ^= REF_H[position];
+    ref_flips[target]++;
+  endtask
+
+  task automatic flip_delta(input int position);
+    u_dut.backdoor_flip_delta(position);
+    ref_delta_syndrome ^= DELTA_H[position];
+    ref_delta_flips++;
+  endtask
+
+  function automatic int random_target(input int kind);
+    case (kind)
+      0:       return $urandom_range(1, 63);
+      1:       return $urandom_range(64, 79);
+      2:       return 0;
+      default: return int'(COUNT_TARGET);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Output monitor
+  // ==========================================================================
+
+  typedef struct {
+    int unsigned  cycle;
+    mln_restore_t word;
+  } seen_word_t;
+
+  typedef struct {
+    int unsigned       cycle;
+    mln_golden_error_t report;
+  } seen_error_t;
+
+  typedef struct {
+    int unsigned cycle;
+    mln_event_t  finding;
+  } seen_event_t;
+
+  seen_word_t  seen_words[$];
+  seen_error_t seen_errors[$];
+  seen_event_t seen_events[$];
+  int unsigned seen_acks[$];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (restore.valid) seen_words.push_back('{cycle, restore});
+      if (restore_error.valid) seen_errors.push_back('{cycle, restore_error});
+      if (scrub_event.valid) seen_events.push_back('{cycle, scrub_event});
+      if (scrub_ack) seen_acks.push_back(cycle);
+      if (!restore_level && (restore.valid || restore_error.valid)) begin
+        fail("restore output while the level is low");
+      end
+      if (scrub_ack && !scrub_req.valid) fail("acknowledge without a request");
+    end
+  end
+
+  // ==========================================================================
+  // Restore check
+  // ==========================================================================
+
+  // Raises the level, takes the stream and compares it with the model. With
+  // cut_after above zero the level drops after that many words. With
+  // immediate set the level rises in the current cycle, else in the next.
+  task automatic restore_check(input int cut_after, input bit immediate = 1'b0);
+    int unsigned rise;
+    int unsigned waited;
+    int          stop_target;
+    int          expected_words;
+    int          first_cycle;
+
+    seen_words.delete();
+    seen_errors.delete();
+
+    stop_target = -1;
+    for (int target = 0; target < int'(GOLDEN_WORDS); target++) begin
+      if (stop_target < 0 && expected_double(target)) stop_target = target;
+    end
+    expected_words = stop_target < 0 ? int'(GOLDEN_WORDS) : stop_target;
+    if (cut_after > 0 && cut_after < expected_words) expected_words = cut_after;
+
+    if (!immediate) begin
+      @(posedge clk);
+      #1;
+    end
+    restore_level = 1'b1;
+    rise          = cycle;
+    waited        = 0;
+    forever begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (cut_after > 0 && seen_words.size() >= cut_after) break;
+      if (seen_words.size() != 0 && seen_words[$].word.last) break;
+      if (seen_errors.size() != 0 && seen_errors[$].report.uncorrectable) break;
+      if (stop_target == 0 && waited > RESTORE_LATENCY_MAX + 2) break;
+      if (waited > STREAM_TIMEOUT) begin
+        fail("restore stream did not end");
+        break;
+      end
+    end
+    // After the end of a stream the level stays up for a few cycles, in which
+    // nothing more may be sent
+    if (cut_after <= 0) idle($urandom_range(0, 4));
+    restore_level = 1'b0;
+    idle(3);
+
+    if (seen_words.size() != expected_words) begin
+      fail($sformatf("restore sent %0d words, expected %0d", seen_words.size(), expected_words));
+    end
+
+    first_cycle = seen_words.size() != 0 ? int'(seen_words[0].cycle) : -1;
+    if (first_cycle >= 0 && first_cycle - int'(rise) > int'(RESTORE_LATENCY_MAX)) begin
+      fail($sformatf("first restore word %0d cycles after the rise", first_cycle - int'(rise)));
+    end
+
+    foreach (seen_words[index]) begin
+      mln_restore_t word;
+      word = seen_words[index].word;
+      if (int'(word.target) != index) fail($sformatf("word %0d has target %0d", index, word.target));
+      if (seen_words[index].cycle != seen_words[0].cycle + index) begin
+        fail($sformatf("word %0d not on consecutive cycles", index));
+      end
+      if (word.value !== ref_word[index]) begin
+        fail($sformatf("target %0d restored %h, expected %h", index, word.value, ref_word[index]));
+      end
+      if (word.last !== (index == int'(COUNT_TARGET))) fail($sformatf("last flag %0b on target %0d", word.last, index));
+    end
+
+    // One report per word with a nonzero syndrome, in the word's cycle
+    begin
+      int report;
+      report = 0;
+      for (int target = 0; target < int'(GOLDEN_WORDS); target++) begin
+        if (target >= expected_words + (stop_target == expected_words ? 1 : 0)) break;
+        if (expected_syndrome(target) != '0) begin
+          if (report >= seen_errors.size()) begin
+            fail($sformatf("no error report for target %0d", target));
+          end else begin
+            seen_error_t seen;
+            seen = seen_errors[report];
+            if (int'(seen.report.target) != target
+                || seen.report.syndrome !== expected_syndrome(target)
+                || seen.report.uncorrectable !== expected_double(target)) begin
+              fail($sformatf("error report target %0d syndrome %h double %0b, expected %0d %h %0b",
+                             seen.report.target, seen.report.syndrome, seen.report.uncorrectable,
+                             target, expected_syndrome(target), expected_double(target)));
+            end
+            if (first_cycle >= 0 && int'(seen.cycle) != first_cycle + target) begin
+              fail($sformatf("error report for target %0d in cycle %0d", target, seen.cycle));
+            end
+            if (first_cycle < 0 && int'(seen.cycle) - int'(rise) > int'(RESTORE_LATENCY_MAX)) begin
+              fail("error report of target 0 too late");
+            end
+          end
+          report++;
+        end
+      end
+      if (report != seen_errors.size()) begin
+        fail($sformatf("%0d error reports, expected %0d", seen_errors.size(), report));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Scrub helpers
+  // ==========================================================================
+
+  // Presents one request and returns its acknowledge cycle
+  task automatic scrub(input int target, output int unsigned ack_cycle);
+    int unsigned waited;
+    @(posedge clk);
+    #1;
+    scrub_req.valid  = 1'b1;
+    scrub_req.target = RESTORE_TARGET_W'(target);
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      if (scrub_ack) break;
+      waited++;
+      if (waited > STREAM_TIMEOUT) begin
+        fail("scrub request not acknowledged");
+        break;
+      end
+    end
+    ack_cycle = cycle;
+    @(posedge clk);
+    #1;
+    scrub_req = '0;
+  endtask
+
+  // Checks the finding of one scrub read, two cycles after its acknowledge
+  task automatic expect_finding(input int target, input int unsigned ack_cycle,
+                                input logic [ECC_CHECK_W-1:0] syndrome, input bit double);
+    int found;
+    idle(3);
+    found = -1;
+    foreach (seen_events[index]) begin
+      if (seen_events[index].cycle == ack_cycle + 2) found = index;
+    end
+    if (syndrome == '0) begin
+      if (found >= 0) fail($sformatf("scrub of target %0d raised an event", target));
+      return;
+    end
+    if (found < 0) begin
+      fail($sformatf("no scrub event for target %0d", target));
+      return;
+    end
+    begin
+      mln_event_t finding;
+      finding = seen_events[found].finding;
+      if (finding.kind !== (double ? EVT_GOLDEN_DOUBLE : EVT_GOLDEN_SINGLE)
+          || finding.syndrome !== syndrome || int'(finding.set) != target
+          || finding.way !== '0 || finding.addr !== '0) begin
+        fail($sformatf("scrub event kind %0d syndrome %h set %0d, expected %0d %h %0d", finding.kind,
+                       finding.syndrome, finding.set, double ? EVT_GOLDEN_DOUBLE : EVT_GOLDEN_SINGLE,
+                       syndrome, target));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic start_block(input bit check_init);
+    int unsigned low_cycles;
+    boot_pc       = {$urandom(), $urandom()} & ~64'h3;
+    init          = 1'b0;
+    restore_level = 1'b0;
+    commit        = '0;
+    scrub_req     = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    ref_reset();
+    low_cycles = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      #1;
+      low_cycles++;
+      if (low_cycles > 2 * INIT_CYCLES) break;
+    end
+    if (check_init && low_cycles != INIT_CYCLES) begin
+      fail($sformatf("initialisation after reset took %0d cycles", low_cycles));
+    end
+  endtask
+
+  task automatic test_init();
+    int unsigned ack_cycle;
+    int unsigned low_cycles;
+
+    if (unusable !== 1'b0) fail("unusable after reset");
+    restore_check(0);
+
+    // Dirty every word, mark the state unusable, then initialise again
+    for (int round = 0; round < 4; round++) begin
+      commit_burst(120, 20);
+      idle(10);
+      flip(70, 3);
+      flip(70, 40);
+      scrub(70, ack_cycle);
+      expect_finding(70, ack_cycle, ref_syndrome[70], 1'b1);
+      if (unusable !== 1'b1) fail("double error found by the scrubber left the state usable");
+
+      boot_pc = {$urandom(), $urandom()};
+      @(posedge clk);
+      #1;
+      init = 1'b1;
+      if (init_done !== 1'b1) fail("init done low before the initialisation starts");
+      @(posedge clk);
+      #1;
+      init = 1'b0;
+      ref_reset();
+      if (unusable !== 1'b0) fail("initialisation left the state unusable");
+
+      // Nothing is taken while it runs
+      scrub_req.valid  = 1'b1;
+      scrub_req.target = 7'd5;
+      low_cycles       = 0;
+      while (!init_done) begin
+        if (scrub_ack) fail("scrub acknowledged during initialisation");
+        @(posedge clk);
+        #1;
+        low_cycles++;
+        if (low_cycles > 2 * INIT_CYCLES) break;
+      end
+      scrub_req = '0;
+      if (low_cycles != INIT_CYCLES) fail($sformatf("initialisation took %0d cycles", low_cycles));
+      restore_check(0);
+    end
+  endtask
+
+  task automatic test_burst();
+    for (int round = 0; round < 40; round++) begin
+      commit_burst($urandom_range(20, 300), round % 3 == 0 ? 0 : 30);
+      // The level rises in the cycle after the last record, or a few cycles
+      // later, with writes and maybe a fold in flight
+      if (round % 2 == 0) idle($urandom_range(0, 3));
+      restore_check(0, 1'b1);
+    end
+
+    // Level rise in the cycle after a scrub acknowledge, with a write-back in
+    // flight to one of the first words of the stream
+    for (int round = 0; round < 8; round++) begin
+      int unsigned ack_cycle;
+      int          target;
+      commit_burst($urandom_range(1, 10), 0);
+      idle(6);
+      target = round % 4;
+      flip(target, $urandom_range(0, ECC_CODE_W - 1));
+      scrub(target, ack_cycle);
+      ref_clear_flips(target);
+      restore_check(0, 1'b1);
+    end
+    if (ref_word[COUNT_TARGET] < 200) fail("weak run: too few instructions");
+  endtask
+
+  // Moves a clean base word to a new value through the backdoor, with check
+  // bits that stay valid for the new value
+  task automatic write_base(input logic [XLEN-1:0] value);
+    logic [XLEN-1:0] change;
+    change = value ^ (ref_word[COUNT_TARGET] - XLEN'(ref_count_since_fold));
+    for (int position = 0; position < int'(XLEN); position++) begin
+      if (change[position]) begin
+        u_dut.backdoor_flip(int'(COUNT_TARGET), position);
+        for (int check = 0; check < int'(ECC_CHECK_W); check++) begin
+          if (REF_H[position][check]) u_dut.backdoor_flip(int'(COUNT_TARGET), int'(ECC_DATA_W) + check);
+        end
+      end
+    end
+    ref_word[COUNT_TARGET] ^= change;
+  endtask
+
+  // Counts across the carries between the chunks of the sum
+  task automatic test_count_carry();
+    for (int round = 0; round < 16; round++) begin
+      logic [XLEN-1:0] base;
+      pulse_init();
+      wait_init_done();
+      case (round % 4)
+        0: base = 64'h0000_0000_0000_FFF0;
+        1: base = 64'h0000_0000_FFFF_FFF4;
+        2: base = 64'h0000_FFFF_FFFF_FFF8;
+        default: base = 64'hFFFF_FFFF_FFFF_FFF0;
+      endcase
+      base -= XLEN'($urandom_range(0, 8));
+      write_base(base);
+      for (int step = 0; step < 6; step++) begin
+        commit_burst($urandom_range(1, 9), $urandom_range(0, 50));
+        idle($urandom_range(0, 6));
+        restore_check(0);
+      end
+    end
+  endtask
+
+  task automatic test_flips();
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+        int target;
+        int first;
+        int second;
+        pulse_init();
+        wait_init_done();
+        commit_burst(60, 10);
+        // Keep the next count away from a fold so the base keeps its flips
+        idle(10);
+
+        first  = $urandom_range(0, kind == 4 ? DELTA_CODE_W - 1 : ECC_CODE_W - 1);
+        second = (first + $urandom_range(1, kind == 4 ? DELTA_CODE_W - 1 : ECC_CODE_W - 1))
+               % (kind == 4 ? DELTA_CODE_W : ECC_CODE_W);
+        target = kind == 4 ? int'(COUNT_TARGET) : random_target(kind);
+
+        if (kind == 4) flip_delta(first);
+        else flip(target, first);
+        restore_check(0);
+
+        if (kind == 4) flip_delta(second);
+        else flip(target, second);
+        restore_check(0);
+      end
+    end
+  endtask
+
+  task automatic test_scrub_single();
+    int unsigned ack_cycle;
+    int          targets[$];
+
+    commit_burst(100, 10);
+    idle(10);
+
+    // One word of each kind, checked one request at a time
+    for (int kind = 0; kind < 5; kind++) begin
+      int target;
+      int position;
+      logic [ECC_CHECK_W-1:0] syndrome;
+      target = kind == 4 ? int'(COUNT_TARGET) : random_target(kind);
+      if (kind == 4) begin
+        position = $urandom_range(0, DELTA_CODE_W - 1);
+        flip_delta(position);
+      end else begin
+        position = $urandom_range(0, ECC_CODE_W - 1);
+        flip(target, position);
+      end
+      syndrome = expected_syndrome(target);
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, syndrome, 1'b0);
+      ref_clear_flips(target);
+      if (kind == 4) begin
+        ref_delta_syndrome = '0;
+        ref_delta_flips    = 0;
+      end
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, '0, 1'b0);
+    end
+    restore_check(0);
+
+    // A walk of all words, one request a cycle
+    for (int index = 0; index < 6; index++) begin
+      int target;
+      target = random_target(index % 4);
+      if (ref_flips[target] == 0) begin
+        flip(target, $urandom_range(0, ECC_CODE_W - 1));
+        targets.push_back(target);
+      end
+    end
+    seen_events.delete();
+    seen_acks.delete();
+    @(posedge clk);
+    #1;
+    for (int target = 0; target < int'(GOLDEN_WORDS); target++) begin
+      scrub_req.valid  = 1'b1;
+      scrub_req.target = RESTORE_TARGET_W'(target);
+      @(negedge clk);
+      if (!scrub_ack) fail("walk request not acknowledged at once");
+      @(posedge clk);
+      #1;
+    end
+    scrub_req = '0;
+    idle(4);
+    if (seen_acks.size() != GOLDEN_WORDS) fail($sformatf("%0d acknowledges in the walk", seen_acks.size()));
+    begin
+      int found;
+      found = 0;
+      for (int target = 0; target < int'(GOLDEN_WORDS); target++) begin
+        if (ref_flips[target] != 0) begin
+          if (found >= seen_events.size()) begin
+            fail($sformatf("walk found no error in target %0d", target));
+          end else begin
+            if (int'(seen_events[found].finding.set) != target
+                || seen_events[found].finding.syndrome !== ref_syndrome[target]
+                || seen_events[found].finding.kind !== EVT_GOLDEN_SINGLE
+                || seen_events[found].cycle != seen_acks[target] + 2) begin
+              fail($sformatf("walk event %0d differs for target %0d", found, target));
+            end
+          end
+          found++;
+          ref_clear_flips(target);
+        end
+      end
+      if (found != seen_events.size()) fail($sformatf("walk raised %0d events, expected %0d", seen_events.size(), found));
+    end
+    restore_check(0);
+  endtask
+
+  // A commit to the scrubbed word around the scrub read keeps its value
+  task automatic test_scrub_cancel();
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = -1; offset <= 2; offset++) begin
+        int          target;
+        int unsigned ack_cycle;
+        mln_retire_t record;
+        logic [ECC_CHECK_W-1:0] syndrome;
+
+        commit_burst(30, 10);
+        idle(8);
+        // The count commit must not fold, or the fold corrects the base
+        if (kind == 3 && ref_count_since_fold == 3) begin
+          commit_burst(1, 0);
+          while (ref_count_since_fold == 3) commit_burst(1, 0);
+          idle(8);
+        end
+
+        target = random_target(kind);
+        flip(target, $urandom_range(0, ECC_CODE_W - 1));
+        syndrome = ref_syndrome[target];
+        record   = record_for(target);
+
+        // Request in cycle a, record presented in cycle a + offset
+        seen_events.delete();
+        @(posedge clk);
+        #1;
+        if (offset < 0) begin
+          commit = record;
+          @(posedge clk);
+          #1;
+          commit = '0;
+        end
+        scrub_req.valid  = 1'b1;
+        scrub_req.target = RESTORE_TARGET_W'(target);
+        ack_cycle        = cycle;
+        for (int step = 0; step <= 2; step++) begin
+          if (step == offset) commit = record;
+          @(negedge clk);
+          if (step == 0 && !scrub_ack) fail("scrub not acknowledged at once");
+          @(posedge clk);
+          #1;
+          scrub_req = '0;
+          commit    = '0;
+        end
+        if (offset < 0) ref_commit(record);
+        expect_finding(target, ack_cycle, syndrome, 1'b0);
+        if (offset >= 0) ref_commit(record);
+
+        // A record presented two cycles after the acknowledge writes after the
+        // write-back. Otherwise the count record changes only the delta and
+        // cancels the write-back, so the base flip stays.
+        if (kind != 3 || offset == 2) ref_clear_flips(target);
+        restore_check(0);
+        ref_clear_flips(target);
+        pulse_init();
+        wait_init_done();
+      end
+    end
+  endtask
+
+  // A commit to another register in the write-back cycle keeps the port, and
+  // the write-back is dropped
+  task automatic test_scrub_port();
+    for (int round = 0; round < 8; round++) begin
+      int          target;
+      int          other;
+      int unsigned ack_cycle;
+      mln_retire_t record;
+      logic [ECC_CHECK_W-1:0] syndrome;
+
+      commit_burst(20, 10);
+      idle(8);
+      target = random_target(0);
+      other  = 1 + (target + $urandom_range(0, 61)) % 63;
+      flip(target, $urandom_range(0, ECC_CODE_W - 1));
+      syndrome = ref_syndrome[target];
+      record   = record_for(other);
+
+      seen_events.delete();
+      @(posedge clk);
+      #1;
+      scrub_req.valid  = 1'b1;
+      scrub_req.target = RESTORE_TARGET_W'(target);
+      ack_cycle        = cycle;
+      @(negedge clk);
+      if (!scrub_ack) fail("scrub not acknowledged at once");
+      @(posedge clk);
+      #1;
+      scrub_req = '0;
+      commit    = record;
+      @(posedge clk);
+      #1;
+      commit = '0;
+      ref_commit(record);
+      expect_finding(target, ack_cycle, syndrome, 1'b0);
+      restore_check(0);
+
+      // A second scrub finds the same error and now writes it back
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, syndrome, 1'b0);
+      ref_clear_flips(target);
+      restore_check(0);
+    end
+  endtask
+
+  task automatic test_scrub_double();
+    for (int kind = 0; kind < 5; kind++) begin
+      int          target;
+      int          first;
+      int unsigned ack_cycle;
+      commit_burst(40, 10);
+      idle(8);
+      target = kind == 4 ? int'(COUNT_TARGET) : random_target(kind);
+      first  = $urandom_range(0, 3);
+      if (kind == 4) begin
+        flip_delta(first);
+        flip_delta(first + 4);
+      end else begin
+        flip(target, first);
+        flip(target, 64 + first);
+      end
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, expected_syndrome(target), 1'b1);
+      if (unusable !== 1'b1) fail("double error left the state usable");
+      restore_check(0);
+      pulse_init();
+      if (unusable !== 1'b0) fail("initialisation left the state unusable");
+      wait_init_done();
+    end
+  endtask
+
+  task automatic test_cut();
+    for (int round = 0; round < 10; round++) begin
+      commit_burst($urandom_range(10, 100), 20);
+      idle($urandom_range(0, 5));
+      restore_check($urandom_range(1, 80));
+      idle($urandom_range(0, 3));
+      restore_check(0);
+    end
+
+    // Level low for a single cycle between two streams
+    @(posedge clk);
+    #1;
+    restore_level = 1'b1;
+    idle(20);
+    restore_level = 1'b0;
+    @(posedge clk);
+    #1;
+    restore_check(0);
+  endtask
+
+  task automatic reset_block();
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    ref_reset();
+  endtask
+
+  // Reset in the middle of a restore and of an initialisation, with requests
+  // waiting in the first cycle after it
+  task automatic test_reset();
+    for (int round = 0; round < 9; round++) begin
+      int unsigned low_cycles;
+      commit_burst(50, 10);
+      idle(5);
+      if (round % 2 == 0) begin
+        @(posedge clk);
+        #1;
+        restore_level = 1'b1;
+        idle($urandom_range(3, 60));
+      end else begin
+        pulse_init();
+        idle($urandom_range(1, 60));
+      end
+      reset_block();
+
+      restore_level    = round % 3 != 1;
+      scrub_req.valid  = 1'b1;
+      scrub_req.target = 7'($urandom_range(0, 80));
+      init             = round >= 6;
+      seen_words.delete();
+      rst_n            = 1'b1;
+      @(posedge clk);
+      #1;
+      init       = 1'b0;
+      low_cycles = 1;
+      while (!init_done) begin
+        if (scrub_ack) fail("scrub acknowledged during initialisation");
+        if (seen_words.size() != 0) fail("restore word during initialisation");
+        @(posedge clk);
+        #1;
+        low_cycles++;
+        if (low_cycles > 3 * INIT_CYCLES) break;
+      end
+      scrub_req = '0;
+      if (low_cycles != INIT_CYCLES + (round >= 6 ? 1 : 0)) begin
+        fail($sformatf("initialisation after reset took %0d cycles", low_cycles));
+      end
+      // A pending restore starts now and streams the reset values
+      if (restore_level) begin
+        restore_check(0, 1'b1);
+      end else begin
+        idle(2);
+        restore_check(0);
+      end
+    end
+  endtask
+
+  // Mixed traffic from a random start state
+  task automatic test_random();
+    int unsigned ack_cycle;
+    for (int round = 0; round < 40; round++) begin
+      int choice;
+      choice = $urandom_range(0, 9);
+      if (choice < 6) begin
+        commit_burst($urandom_range(1, 60), $urandom_range(0, 60));
+      end else if (choice < 8) begin
+        scrub($urandom_range(0, 80), ack_cycle);
+        expect_finding(0, ack_cycle, '0, 1'b0);
+      end else if (choice == 8) begin
+        pulse_init();
+        wait_init_done();
+      end else begin
+        restore_check($urandom_range(0, 1) == 1 ? $urandom_range(1, 80) : 0);
+      end
+      if (round % 8 == 7) restore_check(0);
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "burst";
+
+    start_block(1'b1);
+
+    case (test)
+      "init":         test_init();
+      "burst":        test_burst();
+      "count_carry":  test_count_carry();
+      "flips":        test_flips();
+      "scrub_single": test_scrub_single();
+      "scrub_cancel": test_scrub_cancel();
+      "scrub_double": test_scrub_double();
+      "scrub_port":   test_scrub_port();
+      "cut":          test_cut();
+      "reset":        test_reset();
+      "random":       test_random();
+      default:        fail($sformatf("unknown test %s", test));
+    endcase
+
+    idle(5);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS %s", test);
+    $finish;
+  end
+
+endmodule
