@@ -11,11 +11,13 @@ rtl/mln_lockstep_cmp_checker.sv
 rtl/mln_pair_checker.sv
 rtl/mln_pair_ctrl_checker.sv
 rtl/mln_store_buffer_checker.sv
+rtl/mln_golden_file_checker.sv
 dv/pair/mln_lockstep_cmp_binds.sv
 dv/pair/mln_commit_queue_binds.sv
 dv/pair/mln_store_buffer_binds.sv
 dv/pair/mln_pair_ctrl_binds.sv
 dv/pair/mln_pair_binds.sv
+dv/golden/mln_golden_file_binds.sv
 dv/regs/mln_regs_binds.sv
 dv/cover/mln_icache_cover.sv
 dv/cover/mln_pair_cover.sv
