@@ -762,19 +762,113 @@ not counting the cycles spent waiting for AXI responses (section 14).
 6.6  Golden file
 ----------------
 
-*(rollback build, not in this build)* The golden state is x1 to x31, f0 to
-f31, the 16 CSR slots, the next PC and the retire count, 81 words in all. Each
-is a (72,64) SECDED codeword. It is written only by committed records: a
-register write to its word, a CSR write to its slot, the final record's
-``next_pc`` to the PC word, and one count per committed instruction.
+*(rollback build)* The golden state is x1 to x31, f0 to f31, the 16 CSR
+slots, the next PC and the retire count, 81 words in all. Each word is a
+(72,64) SECDED codeword. It is written only by committed records: a register
+write to its word, a CSR write to its slot, the final record's ``next_pc`` to
+the PC word, and one count per committed instruction. A write to x0 is
+ignored.
 
 After each block reset and each pair reset all 81 words are written with
-defined values and valid check bits: the reset vector in the PC word, and zero
-in each register, CSR slot and the retire count. The reset vector is a
-constant of the rollback build equal to the cores' own. The register words sit
-in a register file with one write port. Initialisation takes at least 64
-cycles, and the pair stays in RESET until it is finished. A rollback soon
-after a reset therefore restores the reset state.
+defined values and valid check bits: the pair's reset vector
+(``boot_addr_i[p]``) in the PC word, and zero in each register, CSR slot and
+the retire count. The register words sit in a register file with one write
+port, at the row equal to their restore target, so initialisation takes 64
+cycles. The pair stays in RESET until it is finished. A rollback soon after a
+reset therefore restores the reset state.
+
+6.6.1  Timing
+~~~~~~~~~~~~~
+
+The golden file registers each record from the commit queue and encodes and
+writes its words in the next cycle. The table below gives the timing of the
+golden file's own ports. Cycle c is the cycle of a record on the commit port,
+r the first cycle with the restore level high, a the cycle of a scrub
+acknowledge and p the cycle of an initialisation pulse.
+
+==================================  ==============================================================
+Event                               Timing
+==================================  ==============================================================
+words of a record written           at the end of c+1, seen by a read from c+2
+first restore word                  r+2 when nothing is in flight, r+4 at the latest
+restore words                       one per cycle, targets 0 to 80, ``last`` on target 80
+scrub read                          a
+scrub event and write-back          a+2
+unusable flag set                   a+3
+initialisation after a pulse        ``golden_ctrl_init_done_o`` low from p+1 to p+64
+initialisation after a block reset  ``golden_ctrl_init_done_o`` low in the first 64 cycles
+==================================  ==============================================================
+
+The first word waits until the record in the write stage, a fold of the
+retire count and every scrub read have finished. A fold or a scrub write-back
+that is under way when the level rises delays the first word to r+4.
+
+6.6.2  Retire count
+~~~~~~~~~~~~~~~~~~~
+
+The retire count is held as a (72,64) base word and a 4-bit delta with a code
+of its own, and its value is the sum of the two. Each committed instruction
+adds one to the delta. When the delta reaches 4, a fold corrects the base,
+adds the delta and encodes the sum, in one pipeline stage each, and the delta
+restarts at the count of that cycle. A fold takes three cycles, and the delta
+stays at 6 or below because the fold does not start while the restore level
+is high. The restore sends base plus delta in full as target 80.
+
+The delta codeword holds the delta in bits [3:0] and check bits in [7:4]. The
+table below gives the column of each data bit. Check bit k is the XOR of the
+data bits whose column has bit k set, and check bit k has column 1 << k.
+
+========  ======
+Data bit  Column
+========  ======
+0         0b0111
+1         0b1011
+2         0b1101
+3         0b1110
+========  ======
+
+Every odd-weight syndrome of the delta is a single error, and a nonzero
+even-weight syndrome is a double error. A single-bit error in the delta is
+corrected without a report by the next count, and one in the base by the next
+fold. A count or a fold that reads a double error writes its result with check
+bits 0 and 1 inverted, so the word still decodes as a double error. For target
+80 the error report and the scrub event carry the base syndrome, or the delta
+syndrome in bits [3:0] when the base syndrome is zero, and a double error in
+either word makes target 80 uncorrectable.
+
+6.6.3  Restore stream
+~~~~~~~~~~~~~~~~~~~~~
+
+While ``ctrl_golden_restore_i`` is high the golden file sends targets 0 to 80
+on consecutive cycles. Each word is corrected through a SECDED decoder. A word
+with a single-bit error is sent corrected, and ``golden_ctrl_error_o`` reports
+its target and syndrome in the same cycle with ``uncorrectable`` clear. A word
+with a double-bit error is not sent. It is reported with ``uncorrectable``
+set, and no later word and no ``last`` follows. The words and reports come
+from flops, and their valid and ``last`` flags are qualified by the level in
+the same cycle, so nothing is sent once the level is low. A stream cut by the
+level starts again from target 0 at the next rise. After target 80 or a
+double error nothing more is sent until the level has dropped and risen
+again.
+
+6.6.4  Scrub port
+~~~~~~~~~~~~~~~~~
+
+A scrub request is acknowledged in its own cycle when the restore level is
+low, no initialisation runs and no initialisation pulse is present. The golden
+file takes one request per cycle and raises at most one event per cycle. A
+word with a single-bit error raises ``EVT_GOLDEN_SINGLE`` and is written back
+corrected. A double-bit error raises ``EVT_GOLDEN_DOUBLE`` and sets the
+unusable flag until the next initialisation. The event carries the syndrome
+and the target in its set field, with all other fields zero.
+
+The write-back of a word is cancelled when a committed record writes that word
+in cycles a to a+2, which is a record presented on the commit port from a-1
+to a+1. For target 80 every count and every fold counts as such a write. A
+write-back to a register word is also dropped when a record writes the
+register file in cycle a+2, because commits keep the write port. In both cases
+the event is still raised. Records that arrive during an initialisation are
+ignored, and scrub requests are not acknowledged.
 
 7  Fill Arbitration and Token Buckets
 =====================================
