@@ -15,6 +15,8 @@ rtl/mln_lockstep_cmp.sv
 rtl/mln_commit_queue.sv
 rtl/mln_store_buffer.sv
 rtl/mln_pair_ctrl.sv
+rtl/mln_golden_count.sv
+rtl/mln_golden_file.sv
 rtl/mln_pair.sv
 rtl/mln_token_bucket.sv
 rtl/mln_fill_arbiter.sv
