@@ -146,8 +146,9 @@ module tb_top
   );
 
   // Checkers of the pair units and the fault unit
-  mln_pair_binds u_pair_binds ();
-  mln_regs_binds u_regs_binds ();
+  mln_pair_binds        u_pair_binds ();
+  mln_regs_binds        u_regs_binds ();
+  mln_golden_file_binds u_golden_file_binds ();
 
   mln_tb_scoreboard u_scoreboard (
       .clk_i        (clk),
