@@ -67,8 +67,8 @@ R7    Weights 4, 1, 1, 1. Pair 0 takes three grants   high      Earliest-deadlin
       while pairs 1 to 3 start waiting together.                counts. The weighted choice stands only while   ``arbiter.sby`` (induction)
       All three reach the limit at once, and two of             it keeps every waiting pair within the bound.
       them wait five and six grants.
-R8    The retire count is a SECDED word updated       high      A SECDED base word plus a small coded delta,    rollback build
-      every cycle. Correct, increment and encode in             folded into the base by a pipelined step every
+R8    The retire count is a SECDED word updated       high      A SECDED base word plus a small coded delta,    ``golden_burst``, ``golden_count_carry``,
+      every cycle. Correct, increment and encode in             folded into the base by a pipelined step every  ``golden_flips`` (rollback build)
       one cycle take about 2.4 ns against 1.739 ns.             four commits. A restore waits for the fold.
 R9    With the fetch port busy every cycle, a forced  medium    A fill slot buffers one row, so the forced      ``icache_forced_scrub`` (row buffer, known
       scrub cycle that meets a fill row write costs             scrub cycle always wins. The bound becomes      issue), sweep and restart not built
@@ -94,8 +94,8 @@ S2    Fills and prefetches are not verified, so a     high      Every fill and p
       reads device registers.                                   requested. A demand fetch there is answered     ``top_s2_device_prefetch``
                                                                 with the error flag, and a prefetch there is
                                                                 dropped.
-S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   rollback build
-      restores stale or undefined golden state.                 values after every reset, and the pair stays
+S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   ``golden_init``, ``golden_reset``
+      restores stale or undefined golden state.                 values after every reset, and the pair stays    (rollback build)
                                                                 in reset until that is done.
 S4    A trap after a rollback commits at the device   high      The slot is freed only by a committed record    ``message.m``, ``top_replay_trap_at_load``
       load's PC and frees the replay slot, so the               with the load's PC. The core defers interrupts  (rollback build)

@@ -156,8 +156,32 @@ Test                                Checks                                      
 ``regs_random_2``,                  two from a random initial state, the third with 20000
 ``regs_random_3``                   transfers
 ``regs_header``                     C register header against the register map                 exists
-``golden_fold``                     back-to-back commits across folds, flips in base and       rollback
-                                    delta
+``golden_init``                     values after the block reset and after each                exists
+                                    initialisation pulse, 64 cycles, unusable flag cleared,
+                                    no scrub acknowledge meanwhile
+``golden_burst``,                   commits on consecutive cycles across many folds, restore   exists
+``golden_burst_2``                  with writes, a fold or a scrub write-back in flight,
+                                    first word within four cycles
+``golden_count_carry``              retire count across the carries between 16-bit chunks      exists
+                                    and across 2^64
+``golden_flips``                    single and double flips in a register, a CSR, the PC, the  exists
+                                    base and the delta, corrected words and reports, stream
+                                    stopped at a double error
+``golden_scrub_single``             scrub write-back of single errors in every kind of word,   exists
+                                    and a walk of all 81 words one per cycle
+``golden_scrub_cancel``             commits to the scrubbed word from one cycle before to two  exists
+                                    cycles after the acknowledge
+``golden_scrub_port``               write-back dropped by a commit to another register in the  exists
+                                    write-back cycle
+``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
+                                    next initialisation
+``golden_cut``                      restore cut by the level at a random word, then streamed   exists
+                                    again from target 0
+``golden_reset``                    block reset in mid-restore and mid-initialisation, with    exists
+                                    restore, scrub and initialisation requests in the first
+                                    cycle after it
+``golden_random``,                  random commits, scrubs, restores and initialisations,      exists
+``golden_random_init``              the second from a random initial state
 ==================================  =========================================================  ===========
 
 3  Top-Level Tests
