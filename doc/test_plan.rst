@@ -84,6 +84,19 @@ Test                                Checks                                      
 ``icache_scrub_then_fetch_data``    the same word close to it, reported once, refetched only
                                     when the fetch reports it
 ``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        exists
+``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
+``scrubber_interval_64``,           merge against models of the cache and golden file, in
+``scrubber_interval_large``         both builds, at N = 1, 64 and 65535
+``scrubber_busy``                   sweep time with the fetch port busy in every cycle equals  exists
+                                    the bound of section 9.1, at N = 1 and 64
+``scrubber_findings``               findings at both ends of the rows and of the golden        exists
+                                    words, none lost or merged into one cycle
+``scrubber_clear``,                 pair clear in the rows, the cache drain and the golden     exists
+``scrubber_pause``,                 scan, pauses in the golden scan, block reset with a read
+``scrubber_reset``                  acknowledged in the first cycle after it
+``scrubber_random``,                random interval, load, findings, clears, pauses and        exists
+``scrubber_random_2``,              resets on three seeds
+``scrubber_random_3``
 ``pair_lockstep_cmp``               compare delay, channel mask and latch                      exists
 ``pair_commit_queue``               record order, instruction cut by a mismatch, drain         exists
 ``pair_store_buffer``,              order, full buffer, write errors, loads behind stores and  exists

@@ -10,12 +10,14 @@ rtl/mln_icache_checker.sv
 rtl/mln_lockstep_cmp_checker.sv
 rtl/mln_pair_checker.sv
 rtl/mln_pair_ctrl_checker.sv
+rtl/mln_scrubber_checker.sv
 rtl/mln_store_buffer_checker.sv
 dv/pair/mln_lockstep_cmp_binds.sv
 dv/pair/mln_commit_queue_binds.sv
 dv/pair/mln_store_buffer_binds.sv
 dv/pair/mln_pair_ctrl_binds.sv
 dv/pair/mln_pair_binds.sv
+dv/scrubber/mln_scrubber_binds.sv
 dv/regs/mln_regs_binds.sv
 dv/cover/mln_icache_cover.sv
 dv/cover/mln_pair_cover.sv

@@ -1,0 +1,253 @@
+// ============================================================================
+// mln_scrubber_checker.sv : sweep order, interval, bound and event merge
+// ============================================================================
+
+// The assertions sample the reset synchronously through disable iff
+/* verilator lint_off SYNCASYNCNET */
+module mln_scrubber_checker
+  import mln_pkg::*;
+#(
+  parameter bit GOLDEN_EN = 1'b1
+) (
+  input logic                  clk_i,
+  input logic                  rst_ni,
+  input mln_cfg_t              cfg_i,
+  input logic                  ctrl_scrub_clear_i,
+  input logic                  ctrl_scrub_pause_i,
+  input mln_scrub_req_t        scrub_icache_req_o,
+  input logic                  icache_scrub_ack_i,
+  input mln_event_t            icache_scrub_event_i,
+  input mln_golden_scrub_req_t scrub_golden_req_o,
+  input logic                  golden_scrub_ack_i,
+  input mln_event_t            golden_scrub_event_i,
+  input mln_event_t            scrub_fcu_event_o,
+  input logic                  scrub_ctrl_sweep_done_o
+);
+
+  localparam int unsigned COUNT_W       = 32;
+  localparam int unsigned DRAIN_CYCLES  = 4;
+  localparam int unsigned GOLDEN_DELAY  = 3;
+  localparam int unsigned GOLDEN_CYCLES = GOLDEN_EN ? GOLDEN_WORDS + DRAIN_CYCLES : 0;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  logic row_ack;
+  logic golden_ack;
+  logic last_ack;
+
+  assign row_ack    = scrub_icache_req_o.valid && icache_scrub_ack_i;
+  assign golden_ack = scrub_golden_req_o.valid && golden_scrub_ack_i;
+  assign last_ack   = GOLDEN_EN ?
+      (golden_ack && (scrub_golden_req_o.target == RESTORE_TARGET_W'(GOLDEN_WORDS - 1))) :
+      (row_ack && (scrub_icache_req_o.row == ROW_IDX_W'(CACHE_ROWS - 1)));
+
+  // ==========================================================================
+  // Expected order
+  // ==========================================================================
+
+  logic [       ROW_IDX_W-1:0] expected_row_q;
+  logic [RESTORE_TARGET_W-1:0] expected_target_q;
+  logic                        rows_swept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_row_q <= '0;
+    end else if (ctrl_scrub_clear_i) begin
+      expected_row_q <= '0;
+    end else if (row_ack) begin
+      expected_row_q <= expected_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_target_q <= '0;
+      rows_swept_q      <= 1'b0;
+    end else if (ctrl_scrub_clear_i || last_ack) begin
+      expected_target_q <= '0;
+      rows_swept_q      <= 1'b0;
+    end else begin
+      if (row_ack && (scrub_icache_req_o.row == ROW_IDX_W'(CACHE_ROWS - 1))) rows_swept_q <= 1'b1;
+      if (golden_ack) expected_target_q <= expected_target_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Waiting time of the row request
+  // ==========================================================================
+
+  logic [COUNT_W-1:0] idle_q;
+  logic [       15:0] interval_q;
+  logic               forced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+    end else if (ctrl_scrub_clear_i || row_ack || !scrub_icache_req_o.valid) begin
+      idle_q <= '0;
+    end else begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_q <= SCRUB_INTERVAL_RESET;
+      forced_q   <= 1'b0;
+    end else begin
+      interval_q <= cfg_i.scrub_interval;
+      forced_q   <= scrub_icache_req_o.valid && scrub_icache_req_o.forced && !row_ack &&
+                    !ctrl_scrub_clear_i;
+    end
+  end
+
+  // ==========================================================================
+  // Sweep time and its allowance
+  // ==========================================================================
+
+  // Cycles with a cache event, a pause or an unanswered golden request may
+  // each delay the sweep by one cycle
+  logic [COUNT_W-1:0] sweep_cycles_q;
+  logic [COUNT_W-1:0] slack_q;
+  logic [       15:0] interval_max_q;
+  logic [COUNT_W-1:0] sweep_bound;
+  logic               delay_cycle;
+
+  assign delay_cycle = icache_scrub_event_i.valid || ctrl_scrub_pause_i ||
+                       (scrub_golden_req_o.valid && !golden_scrub_ack_i);
+
+  assign sweep_bound = COUNT_W'(CACHE_ROWS) * (COUNT_W'(interval_max_q) + 1) +
+                       COUNT_W'(GOLDEN_CYCLES) + slack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_cycles_q <= '0;
+      slack_q        <= '0;
+      interval_max_q <= '0;
+    end else if (ctrl_scrub_clear_i) begin
+      sweep_cycles_q <= '0;
+      slack_q        <= '0;
+      interval_max_q <= '0;
+    end else if (scrub_ctrl_sweep_done_o) begin
+      sweep_cycles_q <= COUNT_W'(1);
+      slack_q        <= COUNT_W'(delay_cycle);
+      interval_max_q <= cfg_i.scrub_interval;
+    end else begin
+      sweep_cycles_q <= sweep_cycles_q + 1'b1;
+      slack_q        <= slack_q + COUNT_W'(delay_cycle);
+      if (cfg_i.scrub_interval > interval_max_q) interval_max_q <= cfg_i.scrub_interval;
+    end
+  end
+
+  // ==========================================================================
+  // Golden acknowledge history
+  // ==========================================================================
+
+  logic [GOLDEN_DELAY-1:0] golden_ack_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) golden_ack_history_q <= '0;
+    else golden_ack_history_q <= {golden_ack_history_q[GOLDEN_DELAY-2:0], golden_ack};
+  end
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+
+  a_rows_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_ack |-> scrub_icache_req_o.row == expected_row_q)
+  else $error("row %0d read, row %0d expected", scrub_icache_req_o.row, expected_row_q);
+
+  a_row_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (scrub_icache_req_o.valid && !icache_scrub_ack_i && !ctrl_scrub_clear_i) |=>
+      (scrub_icache_req_o.valid && (scrub_icache_req_o.row == $past(scrub_icache_req_o.row))))
+  else $error("row request withdrawn or changed before its acknowledge");
+
+  a_forced_after_interval :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (scrub_icache_req_o.valid && scrub_icache_req_o.forced && !forced_q) |->
+      (idle_q >= COUNT_W'(interval_q)))
+  else $error("forced read after %0d idle cycles, interval %0d", idle_q, interval_q);
+
+  a_forced_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (scrub_icache_req_o.valid && !scrub_icache_req_o.forced) |->
+      (idle_q < COUNT_W'(interval_q)))
+  else $error("read not forced after %0d idle cycles, interval %0d", idle_q, interval_q);
+
+  a_golden_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    golden_ack |-> rows_swept_q && (scrub_golden_req_o.target == expected_target_q))
+  else $error("golden target %0d read, target %0d expected after all rows",
+              scrub_golden_req_o.target, expected_target_q);
+
+  a_golden_target_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_golden_req_o.valid |-> scrub_golden_req_o.target < RESTORE_TARGET_W'(GOLDEN_WORDS))
+  else $error("golden target %0d out of range", scrub_golden_req_o.target);
+
+  a_golden_only_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !GOLDEN_EN |-> !scrub_golden_req_o.valid)
+  else $error("golden request without the golden file");
+
+  a_golden_paused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_scrub_pause_i |-> !scrub_golden_req_o.valid)
+  else $error("golden request during a restore");
+
+  a_one_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(scrub_icache_req_o.valid && scrub_golden_req_o.valid))
+  else $error("cache and golden requests in one cycle");
+
+  // ==========================================================================
+  // Sweep
+  // ==========================================================================
+
+  a_sweep_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_ctrl_sweep_done_o == $past(last_ack))
+  else $error("sweep done pulse not in the cycle after the last read");
+
+  a_sweep_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_cycles_q <= sweep_bound)
+  else $error("sweep running for %0d cycles, bound %0d", sweep_cycles_q, sweep_bound);
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  a_findings_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(GOLDEN_EN && icache_scrub_event_i.valid && golden_scrub_event_i.valid))
+  else $error("cache and golden findings in one cycle, one is lost");
+
+  a_cache_finding_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    icache_scrub_event_i.valid |-> scrub_fcu_event_o == icache_scrub_event_i)
+  else $error("cache finding not forwarded");
+
+  a_golden_finding_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (GOLDEN_EN && golden_scrub_event_i.valid && !icache_scrub_event_i.valid) |->
+      scrub_fcu_event_o == golden_scrub_event_i)
+  else $error("golden finding not forwarded");
+
+  a_no_event_invented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_fcu_event_o.valid |->
+      (icache_scrub_event_i.valid || (GOLDEN_EN && golden_scrub_event_i.valid)))
+  else $error("event raised without a finding");
+
+  a_golden_finding_timing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (GOLDEN_EN && golden_scrub_event_i.valid) |-> (golden_ack_history_q != '0))
+  else $error("golden finding more than %0d cycles after its read", GOLDEN_DELAY);
+
+endmodule
