@@ -922,6 +922,57 @@ fill row write. A full sweep therefore ends within 256 x (N + 1) + 81 cycles
 plus the pipeline depth, however busy the fetch port is. The golden scan
 pauses while the pair is in RESTORE.
 
+9.1  Sweep order and timing
+---------------------------
+
+Rows are read in ascending order from 0 to 255, one row per acknowledged read.
+In the full build the golden targets 0 to 80 follow in ascending order, and
+the next sweep then starts again at row 0. The cache sweep runs in every pair
+state.
+
+Each row is first requested as an unforced read, which the cache takes only in
+a cycle in which its arrays are free. A row request that is first presented in
+cycle s and not acknowledged turns forced in cycle s+N. The cache acknowledges
+a forced read in the cycle it is presented unless its event queue is full
+(section 9.2). The count of N therefore starts with each new row request and
+restarts after each acknowledge, and it does not run during the golden scan.
+The request is driven from flops, so the next row is requested in the cycle
+after an acknowledge.
+
+When row 255 is acknowledged in cycle a, the golden scan waits until the cache
+can raise no further scrub event. The first golden target is requested in the
+cycle after the first cycle, from a+4 on, in which the cache raises no scrub
+event. The golden file takes one target per cycle while it acknowledges, and
+a target is requested until it is acknowledged.
+
+A sweep starts in the first cycle after a block reset, in the cycle after a
+pair clear, and otherwise in the cycle in which the previous sweep ends. It
+ends with a one-cycle ``sweep_done`` pulse (counted in ``RECOVERY``) in the
+cycle after the acknowledge of its last read, which is row 255 in the
+scrubber build and target 80 in the full build. A sweep that a reset or a
+pair clear cuts off raises no pulse.
+
+The table below gives the sweep time from the first cycle of a sweep to its
+pulse with the fetch port busy in every cycle. The pipeline depth is the wait
+for the cache's last events before the golden scan.
+
+==============  ===========================  ====================
+Build           Sweep time (cycles)          Pipeline depth
+==============  ===========================  ====================
+Scrubber build  256 x (N + 1)                0
+Full build      256 x (N + 1) + 81 + 4       4
+==============  ===========================  ====================
+
+These times are upper bounds, reached when every row waits for its forced
+read. A sweep can take one cycle longer for each cycle in which the cache
+raises a scrub event, because the cache refuses reads while its event queue
+is full, and for each cycle in which the golden scan is paused or a golden
+request is not acknowledged. When N changes during a sweep, the largest value
+applies.
+
+9.2  Findings
+-------------
+
 The table below gives the scrubber's response to each error.
 
 ==================================  ====================================  ====================
@@ -945,6 +996,23 @@ acknowledged only while the cache can hold the findings of every read still
 in flight, four at most, so no finding is lost. A golden state marked
 unusable stays so until a block or pair reset, and the next mismatch ends in
 HELD.
+
+Cache and golden findings share event source 4. The scrubber forwards each
+finding in the cycle in which it arrives, without a buffer, and the two kinds
+never arrive in the same cycle. The golden scan starts only after the cache
+has raised every finding of the sweep's rows. The golden file must raise the
+finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+3,
+because the first row of the next sweep can raise its first event in g+4.
+
+9.3  Pause, clear and reset
+---------------------------
+
+The golden request is held low in every cycle of RESTORE, and the scan
+resumes at the target where it stopped. The cache sweep goes on during
+RESTORE. A pair clear restarts the sweep at row 0 in the next cycle. The read
+requested in the cycle of the clear can still be acknowledged, and its
+findings are raised. A block reset restarts the sweep at row 0 in the first
+cycle after the reset.
 
 10  Fault Collection
 ====================
