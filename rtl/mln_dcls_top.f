@@ -11,6 +11,7 @@ rtl/mln_icache_fill.sv
 rtl/mln_icache_replay.sv
 rtl/mln_icache_scrub.sv
 rtl/mln_icache.sv
+rtl/mln_scrubber.sv
 rtl/mln_lockstep_cmp.sv
 rtl/mln_commit_queue.sv
 rtl/mln_store_buffer.sv
