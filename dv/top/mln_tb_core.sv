@@ -230,9 +230,11 @@ module mln_tb_core
         if (restore_done && program_q != null) check_restore(retire_index);
         restore_done = 1'b0;
 
-        // Next planned fault, armed once the pair runs again
+        // Next planned fault, armed once the pair runs again. Its record
+        // counts from the restore point.
         if (ROLE == ROLE_SHADOW && !shadow_fault[PAIR].armed && fault_plan[PAIR].size() > 0) begin
           shadow_fault[PAIR] = fault_plan[PAIR].pop_front();
+          shadow_fault[PAIR].record += retire_index;
         end
       end
 
@@ -386,6 +388,7 @@ module mln_tb_core
         shadow_fault[PAIR].armed = 1'b0;
         shadow_fault[PAIR].fired = 1'b1;
         faults_fired[PAIR]++;
+        fault_fields_fired[fault.field]++;
       end
     end
 

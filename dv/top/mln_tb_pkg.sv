@@ -377,6 +377,7 @@ package mln_tb_pkg;
   mln_tb_fault_t      shadow_fault[NUM_PAIRS];
   mln_tb_fault_t      fault_plan[NUM_PAIRS][$];
   int unsigned        faults_fired[NUM_PAIRS];
+  int unsigned        fault_fields_fired[mln_tb_fault_e];
 
   // Restart figures of the rollback build
   mln_tb_restart_t    restart_log[$];

@@ -170,6 +170,71 @@ endfunction
 
 
 // ============================================================================
+// Shadow fault plans
+// ============================================================================
+
+localparam mln_tb_fault_e FAULT_FIELDS[7] = '{
+    FAULT_FETCH_ADDR,
+    FAULT_DATA_ADDR,
+    FAULT_DATA_WDATA,
+    FAULT_RETIRE_PC,
+    FAULT_RETIRE_NEXT_PC,
+    FAULT_RETIRE_VALUE,
+    FAULT_RETIRE_DROP
+};
+
+// One bit of the field. Fetch addresses keep bits [2:0] at zero.
+function automatic bit [63:0] fault_mask(mln_tb_fault_e field);
+  case (field)
+    FAULT_FETCH_ADDR: return 64'h1 << rng.range(3, ADDR_W - 1);
+    FAULT_DATA_ADDR:  return 64'h1 << rng.below(ADDR_W);
+    default:          return 64'h1 << rng.below(64);
+  endcase
+endfunction
+
+// A planned fault fires on the first output of its channel at least offset
+// records past the pair's latest restore point (its start for the first).
+function automatic void plan_fault(int unsigned pair, mln_tb_fault_e field, int unsigned offset);
+  fault_plan[pair].push_back(fault_on_record(field, offset, fault_mask(field)));
+endfunction
+
+// Faults in groups of one to three close together, each group far enough
+// from the last for the retry count to clear (window is RETRY_WINDOW), so
+// that random plans never reach HELD.
+function automatic void plan_random_faults(int unsigned pair, int unsigned count,
+                                           int unsigned window, int unsigned first_max = 600,
+                                           int unsigned gap_max = 2500);
+  int unsigned in_group;
+  int unsigned group_size;
+  fault_plan[pair].delete();
+  in_group   = 0;
+  group_size = 0;
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned offset;
+    if (i == 0) begin
+      offset = rng.below(first_max + 1);
+    end else if (in_group < group_size) begin
+      offset = rng.chance(40) ? 0 : rng.range(1, 6);
+    end else begin
+      offset   = 2 * window + 16 + rng.below(gap_max + 1);
+      in_group = 0;
+    end
+    if (in_group == 0) group_size = rng.range(1, RETRY_LIMIT);
+    in_group++;
+    plan_fault(pair, FAULT_FIELDS[rng.below(7)], offset);
+  end
+endfunction
+
+function automatic void clear_fault_plans();
+  for (int p = 0; p < NUM_PAIRS; p++) begin
+    fault_plan[p].delete();
+    shadow_fault[p].armed = 1'b0;
+    faults_fired[p] = 0;
+  end
+  fault_fields_fired.delete();
+endfunction
+
+// ============================================================================
 // Reset
 // ============================================================================
 

@@ -1,0 +1,130 @@
+// ============================================================================
+// test_rollback_programs.svh : programs under random shadow faults
+// ============================================================================
+
+localparam int unsigned ROLLBACK_FAULTS_PER_PAIR = 8;
+localparam int unsigned ROLLBACK_FIRED_MIN       = 4;
+
+// Event counts of a pair that rolled back once per fired fault, with or
+// without cache flips, and the records that go with them
+task automatic check_rollback_events(int unsigned pair, tb_flip_log log);
+  int unsigned counts[EVT_TYPES];
+  tb_record_t  records[$];
+  int unsigned lost;
+  int unsigned total;
+
+  for (int k = 1; k < EVT_TYPES; k++) read_counter(pair, mln_event_e'(k), counts[k]);
+
+  if (counts[EVT_MISMATCH] != faults_fired[pair]) begin
+    fail($sformatf("pair %0d: %0d mismatch events for %0d faults", pair, counts[EVT_MISMATCH],
+                   faults_fired[pair]));
+  end
+  if (counts[EVT_DATA_SINGLE] > CACHE_WAYS * log.ops[pair][FLIP_SINGLE] ||
+      counts[EVT_DATA_DOUBLE] > CACHE_WAYS * log.ops[pair][FLIP_DOUBLE] ||
+      counts[EVT_TAG_PARITY] > CACHE_WAYS * log.ops[pair][FLIP_TAG]) begin
+    fail($sformatf(
+         "pair %0d: %0d single, %0d double, %0d tag events from %0d, %0d, %0d flips",
+         pair,
+         counts[EVT_DATA_SINGLE],
+         counts[EVT_DATA_DOUBLE],
+         counts[EVT_TAG_PARITY],
+         log.ops[pair][FLIP_SINGLE],
+         log.ops[pair][FLIP_DOUBLE],
+         log.ops[pair][FLIP_TAG]
+         ));
+  end
+  for (int k = int'(EVT_FILL_ERROR); k < EVT_TYPES; k++) begin
+    if (k != int'(EVT_MISMATCH) && counts[k] != 0) begin
+      fail($sformatf("pair %0d: %0d events of type %s", pair, counts[k], mln_event_e'(k)));
+    end
+  end
+
+  pop_records(pair, records, lost);
+  total = counts[EVT_MISMATCH] + counts[EVT_DATA_SINGLE] + counts[EVT_DATA_DOUBLE] +
+      counts[EVT_TAG_PARITY];
+  if (records.size() + lost != total) begin
+    fail($sformatf(
+         "pair %0d: %0d records and %0d lost for %0d events", pair, records.size(), lost, total));
+  end
+  foreach (records[i]) begin
+    if (32'(records[i].pair) != pair) fail($sformatf("pair %0d: record of pair %0d", pair,
+                                                     records[i].pair));
+    if (records[i].kind == EVT_MISMATCH && (records[i].syndrome == '0 ||
+                                            records[i].syndrome[7:3] != '0)) begin
+      fail($sformatf("pair %0d: mismatch record with channels %b", pair, records[i].syndrome));
+    end
+  end
+
+  reg_expect(pair_reg(pair, PAIR_STATUS), 32'(PAIR_RUN), 32'h7);
+  if (pair_ref[pair].rollbacks != faults_fired[pair] ||
+      pair_ref[pair].releases != faults_fired[pair] + 1) begin
+    fail($sformatf(
+         "pair %0d: %0d faults, %0d rollbacks, %0d releases",
+         pair,
+         faults_fired[pair],
+         pair_ref[pair].rollbacks,
+         pair_ref[pair].releases
+         ));
+  end
+endtask
+
+task automatic run_rollback_programs(bit flips);
+  tb_flip_log  log;
+  bit          stop_flips;
+  int unsigned fired;
+
+  log = new();
+  randomize_traffic();
+  assign_all_programs(rng.below(NUM_PROGRAMS));
+  clear_fault_plans();
+  for (int p = 0; p < NUM_PAIRS; p++) begin
+    plan_random_faults(p, ROLLBACK_FAULTS_PER_PAIR, RETRY_WINDOW_RESET, 600,
+                       pair_program[p].size() / ROLLBACK_FAULTS_PER_PAIR);
+  end
+
+  block_reset();
+  first_access_after_block_reset();
+
+  // Flips as in the bit flip test, spaced so that refetches never empty a bucket
+  stop_flips = 1'b0;
+  fork
+    begin
+      wait_programs();
+      stop_flips = 1'b1;
+    end
+    while (flips && !stop_flips) begin
+      int unsigned gap;
+      gap = rng.range(1500, 3000);
+      for (int k = 0; k < gap && !stop_flips; k++) @(posedge clk);
+      if (!stop_flips) flip_one(log);
+    end
+  join
+
+  fired = 0;
+  for (int p = 0; p < NUM_PAIRS; p++) begin
+    $display("pair %0d %s: %0d faults fired, %0d left, %0d rollbacks", p, pair_program[p].name,
+             faults_fired[p], fault_plan[p].size() + shadow_fault[p].armed, pair_ref[p].rollbacks);
+    if (faults_fired[p] < ROLLBACK_FIRED_MIN) begin
+      fail($sformatf("pair %0d: only %0d faults fired", p, faults_fired[p]));
+    end
+    fired += faults_fired[p];
+    check_rollback_events(p, log);
+  end
+  foreach (FAULT_FIELDS[k]) begin
+    $display("faults on %s: %0d", FAULT_FIELDS[k].name(), fault_fields_fired[FAULT_FIELDS[k]]);
+  end
+  if (flips && log.count < 4) fail($sformatf("only %0d flips were made", log.count));
+  $display("%0d faults, %0d restarts measured", fired, restart_log.size());
+  if (restart_log.size() != fired) begin
+    fail($sformatf("%0d restarts measured for %0d faults", restart_log.size(), fired));
+  end
+  $display("restart worst %0d cycles", restart_worst);
+endtask
+
+task automatic test_rollback_programs();
+  run_rollback_programs(1'b0);
+endtask
+
+task automatic test_rollback_programs_bitflip();
+  run_rollback_programs(1'b1);
+endtask
