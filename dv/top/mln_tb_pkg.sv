@@ -482,6 +482,7 @@ package mln_tb_pkg;
     int unsigned   load_records;
     int unsigned   releases;
     int unsigned   rollbacks;
+    int unsigned   first_fetches;
     bit            fetched_lines[bit     [ADDR_W-7:0]];
 
     // Device reads waiting for their look-back check, and the first load

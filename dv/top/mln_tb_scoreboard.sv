@@ -406,6 +406,9 @@ module mln_tb_scoreboard
                  main_in.data_ready
                  ));
           end
+          if (core_dcls_i[p][ROLE_MAIN].fetch_req.valid === 1'b1 && main_in.fetch_ready === 1'b1) begin
+            pair_ref[p].first_fetches++;
+          end
           release_pair(p);
           pair_ref[p].releases++;
           main_running[p] = 1'b1;

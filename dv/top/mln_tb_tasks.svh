@@ -33,6 +33,7 @@ localparam logic [31:0]           ID_VALUE           = 32'h4D4C_4E31;
 localparam logic [31:0]           BUILD_VALUE        = {30'h0000_0010, SCRUBBER_EN, ROLLBACK_EN};
 localparam logic [31:0]           STATUS_AFTER_RESET = 32'h0000_8000;
 localparam logic [31:0]           STATUS_RUNNING     = 32'h0000_8001;
+localparam logic [31:0]           STATUS_IRQ_ERROR   = 32'h0002_0000;
 
 localparam logic [31:0]           CTRL_RESET         = 32'h1;
 localparam logic [31:0]           CTRL_HOLD          = 32'h2;
