@@ -25,6 +25,9 @@ module mln_tb_core
   int unsigned           fetch_index;
   int unsigned           answered;
   int unsigned           retire_index;
+  int unsigned           retire_part_index;
+  bit                    trap_armed;
+  int unsigned           trap_index;
   int unsigned           pending_fetches   [           $];
   bit                    load_issued;
   bit                    load_answered;
@@ -79,7 +82,8 @@ module mln_tb_core
   endfunction
 
   function automatic mln_retire_t record_of(int unsigned index);
-    return retire_of(program_q.records[index]);
+    if (trap_armed && index == trap_index) return trap_record(PAIR, program_q.records[index].pc);
+    return retire_part(program_q.records[index], retire_part_index);
   endfunction
 
   function automatic mln_data_req_t data_of(int unsigned index);
@@ -114,6 +118,9 @@ module mln_tb_core
       rec = program_q.records[i];
       if (rec.rd_file == RD_X) expected[int'(RESTORE_X_BASE)+rec.rd_index] = rec.rd_value;
       if (rec.rd_file == RD_F) expected[int'(RESTORE_F_BASE)+rec.rd_index] = rec.rd_value;
+      for (int unsigned k = 0; k < rec.csr_count && k < RECORDS_MAX; k++) begin
+        expected[int'(RESTORE_CSR_BASE)+int'(rec.csr_slot[k])] = rec.csr_value[k];
+      end
     end
     expected[RESTORE_PC] = (count < program_q.size()) ? program_q.records[count].pc :
                                                         program_q.records[count-1].next_pc;
@@ -138,6 +145,8 @@ module mln_tb_core
 
   task automatic drop_state();
     pending_fetches.delete();
+    retire_part_index        = 0;
+    trap_armed               = 1'b0;
     load_issued              = 1'b0;
     load_answered            = 1'b0;
     stopped                  = 1'b0;
@@ -261,12 +270,19 @@ module mln_tb_core
           index = pending_fetches.pop_front();
           rec   = program_q.records[index];
           word  = rec.pc[2] ? core_i.fetch_rsp.data[63:32] : core_i.fetch_rsp.data[31:0];
-          if (!stopped && core_i.fetch_rsp.error === 1'b1) begin
+          if (!stopped && core_i.fetch_rsp.error === 1'b1 && fetch_error_trap[PAIR]) begin
+            // Trap: one final record at the failing PC once it is the oldest
+            if (!trap_armed) begin
+              trap_armed = 1'b1;
+              trap_index = index;
+              answered   = index + 1;
+            end
+          end else if (!stopped && core_i.fetch_rsp.error === 1'b1) begin
             if (!fetch_error_ok[PAIR]) begin
               fail($sformatf("%s: fetch error at pc %h", who, rec.pc));
             end
             stop($sformatf("fetch error at pc %h", rec.pc));
-          end else if (!stopped) begin
+          end else if (!stopped && !trap_armed) begin
             if (word !== rec.insn) begin
               fail($sformatf("%s: pc %h fetched %h, log has %h", who, rec.pc, word, rec.insn));
             end
@@ -318,8 +334,13 @@ module mln_tb_core
         end
       end
 
-      if (retired) begin
+      if (retired && trap_armed && retire_index == trap_index) begin
+        stop($sformatf("trap at pc %h after a fetch error", program_q.records[retire_index].pc));
+      end else if (retired && !retire_q.last) begin
+        retire_part_index++;
+      end else if (retired) begin
         retire_index++;
+        retire_part_index = 0;
         load_issued = 1'b0;
         load_answered = 1'b0;
         core_retired[PAIR][ROLE] = retire_index;
@@ -332,7 +353,7 @@ module mln_tb_core
       // A request that was not accepted stays as it is
       if (fetch_req_q.valid && core_i.fetch_ready !== 1'b1) begin
         next_fetch = fetch_req_q;
-      end else if (!stopped && program_q != null && fetch_index < program_q.size() &&
+      end else if (!stopped && !trap_armed && program_q != null && fetch_index < program_q.size() &&
                    fetch_index < retire_index + FETCH_WINDOW && !rng.chance(
               core_gap_percent
           )) begin
@@ -347,7 +368,9 @@ module mln_tb_core
       end else if (!stopped && program_q != null && retire_index < answered && !rng.chance(
               core_gap_percent
           )) begin
-        if (program_q.is_store(retire_index)) begin
+        if (trap_armed && retire_index == trap_index) begin
+          next_retire = record_of(retire_index);
+        end else if (program_q.is_store(retire_index)) begin
           next_data     = data_of(retire_index);
           next_retire   = record_of(retire_index);
           next_on_ready = 1'b1;
@@ -373,7 +396,10 @@ module mln_tb_core
       if (!fault.on_record) hit = cycle + 1 == fault.cycle;
       else if (fault_is_fetch(fault.field)) hit = next_fetch.valid && fetch_index >= fault.record;
       else if (fault_is_data(fault.field)) hit = next_data.valid && retire_index >= fault.record;
-      else hit = next_retire.valid && retire_index >= fault.record;
+      else begin
+        hit = next_retire.valid && (retire_index > fault.record ||
+                                    (retire_index == fault.record && retire_part_index >= fault.part));
+      end
       if (hit) begin
         case (fault.field)
           FAULT_FETCH_ADDR:     next_fetch.addr ^= fault.mask[ADDR_W-1:0];

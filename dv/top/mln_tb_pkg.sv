@@ -49,7 +49,17 @@ package mln_tb_pkg;
     bit [39:0]   mem_addr;
     int unsigned mem_size;
     bit [63:0]   mem_data;
+    int unsigned csr_count;
+    bit [3:0]    csr_slot [4];
+    bit [63:0]   csr_value[4];
   } mln_tb_commit_t;
+
+  // Maximum records of one instruction, one per CSR write
+  localparam int unsigned RECORDS_MAX = 4;
+
+  // mcause of an instruction access fault
+  localparam bit [63:0] MCAUSE_FETCH_FAULT = 64'd1;
+  localparam int unsigned MCAUSE_SLOT = 3;
 
   // ==========================================================================
   // Random numbers
@@ -266,6 +276,7 @@ package mln_tb_pkg;
     bit              on_record;
     longint unsigned cycle;
     int unsigned     record;
+    int unsigned     part;
     bit [63:0]       mask;
     bit              fired;
   } mln_tb_fault_t;
@@ -278,6 +289,7 @@ package mln_tb_pkg;
     fault.on_record = 1'b1;
     fault.cycle     = 0;
     fault.record    = record;
+    fault.part      = 0;
     fault.mask      = mask;
     fault.fired     = 1'b0;
     return fault;
@@ -375,6 +387,8 @@ package mln_tb_pkg;
   bit                 fetch_error_ok[NUM_PAIRS];
   bit                 load_error_ok[NUM_PAIRS];
   mln_tb_fault_t      shadow_fault[NUM_PAIRS];
+  bit                 fetch_error_trap[NUM_PAIRS];
+  bit [63:0]          trap_vector[NUM_PAIRS];
   mln_tb_fault_t      fault_plan[NUM_PAIRS][$];
   int unsigned        faults_fired[NUM_PAIRS];
   int unsigned        fault_fields_fired[mln_tb_fault_e];
@@ -432,18 +446,51 @@ package mln_tb_pkg;
     return (size >= 8) ? '1 : ((64'd1 << (8 * size)) - 1);
   endfunction
 
-  // Retire record of one logged instruction, as the core presents it
-  function automatic mln_retire_t retire_of(mln_tb_commit_t rec);
+  // An instruction sends one record per CSR write, and at least one
+  function automatic int unsigned record_count(mln_tb_commit_t rec);
+    return (rec.csr_count > 1) ? rec.csr_count : 1;
+  endfunction
+
+  // Record part of one logged instruction, as the core presents it. Only
+  // the final record carries last, next_pc and the register write.
+  function automatic mln_retire_t retire_part(mln_tb_commit_t rec, int unsigned part);
     mln_retire_t retire;
-    retire          = '0;
-    retire.valid    = 1'b1;
-    retire.last     = 1'b1;
-    retire.pc       = rec.pc;
-    retire.next_pc  = rec.next_pc;
-    retire.rd_valid = rec.rd_file != RD_NONE;
-    retire.rd_file  = (rec.rd_file == RD_F) ? REG_FILE_F : REG_FILE_X;
-    retire.rd_index = retire.rd_valid ? 5'(rec.rd_index) : '0;
-    retire.rd_value = retire.rd_valid ? rec.rd_value : '0;
+    bit          final_part;
+    final_part     = part + 1 >= record_count(rec);
+    retire         = '0;
+    retire.valid   = 1'b1;
+    retire.last    = final_part;
+    retire.pc      = rec.pc;
+    retire.next_pc = final_part ? rec.next_pc : '0;
+    if (final_part && rec.rd_file != RD_NONE) begin
+      retire.rd_valid = 1'b1;
+      retire.rd_file  = (rec.rd_file == RD_F) ? REG_FILE_F : REG_FILE_X;
+      retire.rd_index = 5'(rec.rd_index);
+      retire.rd_value = rec.rd_value;
+    end
+    if (part < rec.csr_count) begin
+      retire.csr_valid = 1'b1;
+      retire.csr_slot  = rec.csr_slot[part];
+      retire.csr_value = rec.csr_value[part];
+    end
+    return retire;
+  endfunction
+
+  function automatic mln_retire_t retire_of(mln_tb_commit_t rec);
+    return retire_part(rec, record_count(rec) - 1);
+  endfunction
+
+  // Record a core in fetch-error trap mode commits at the failing PC
+  function automatic mln_retire_t trap_record(int unsigned pair, bit [63:0] pc);
+    mln_retire_t retire;
+    retire           = '0;
+    retire.valid     = 1'b1;
+    retire.last      = 1'b1;
+    retire.pc        = pc;
+    retire.next_pc   = trap_vector[pair];
+    retire.csr_valid = 1'b1;
+    retire.csr_slot  = CSR_SLOT_W'(MCAUSE_SLOT);
+    retire.csr_value = MCAUSE_FETCH_FAULT;
     return retire;
   endfunction
 
@@ -474,6 +521,8 @@ package mln_tb_pkg;
     mln_tb_program program_h;
     bit            running;
     int unsigned   trace_index;
+    int unsigned   trace_part;
+    int unsigned   traps;
     int unsigned   store_list       [$];
     int unsigned   load_list        [$];
     int unsigned   stores_written;
@@ -485,11 +534,18 @@ package mln_tb_pkg;
     int unsigned   first_fetches;
     bit            fetched_lines[bit     [ADDR_W-7:0]];
 
-    // Device reads waiting for their look-back check, and the first load
-    // answer of each record of the run
+    // Device reads waiting for their look-back check, and the first answer
+    // to each load of the run (record, address and size)
     longint unsigned read_cycles  [$];
     int unsigned     read_ordinals[$];
-    bit [64:0]       load_answers [int unsigned];
+    bit [64:0]       load_answers [string];
+
+    // Device load read before a rollback and not committed, which the
+    // replay slot holds
+    bit              replay_pending;
+    int unsigned     replay_index;
+    mln_axi_ax_t     replay_read;
+    mln_axi_ax_t     last_read;
 
     function new(int unsigned pair);
       this.pair = pair;
@@ -500,6 +556,8 @@ package mln_tb_pkg;
       this.program_h = program_h;
       running        = program_h != null;
       trace_index    = start;
+      trace_part     = 0;
+      replay_pending = 1'b0;
       stores_written = 0;
       loads_read     = 0;
       store_records  = 0;
@@ -534,6 +592,16 @@ package mln_tb_pkg;
              trace_index
              ));
       end
+      if (trace_part != 0) begin
+        fail($sformatf(
+             "pair %0d %s: rollback with %0d records of instruction %0d on the verified stream",
+             pair,
+             program_h.name,
+             trace_part,
+             trace_index
+             ));
+        trace_part = 0;
+      end
       if (stores_written != store_records) begin
         fail($sformatf(
              "pair %0d %s: rollback to %0d with %0d stores written and %0d committed",
@@ -545,6 +613,9 @@ package mln_tb_pkg;
              ));
       end
       if (loads_read == load_records + 1) begin
+        replay_pending = 1'b1;
+        replay_index   = load_list[load_records];
+        replay_read    = last_read;
         if (load_list[load_records] != count) begin
           fail($sformatf(
                "pair %0d %s: uncommitted device load %0d read, but the restore point is %0d",
@@ -583,7 +654,14 @@ package mln_tb_pkg;
              ));
         return;
       end
-      expected = retire_of(program_h.records[trace_index]);
+      if (fetch_error_trap[pair] && trace_part == 0 &&
+          trace === trap_record(pair, program_h.records[trace_index].pc)) begin
+        $display("%0t pair %0d %s: trap record at %h", $time, pair, program_h.name, trace.pc);
+        traps++;
+        trace_index++;
+        return;
+      end
+      expected = retire_part(program_h.records[trace_index], trace_part);
       if (trace !== expected) begin
         fail($sformatf(
              "pair %0d %s record %0d: got pc %h next %h rd %b/%0d/%0d=%h last %b csr %b, expected pc %h next %h rd %b/%0d/%0d=%h",
@@ -606,8 +684,16 @@ package mln_tb_pkg;
              expected.rd_value
              ));
       end
+      if (!expected.last) begin
+        trace_part++;
+        return;
+      end
+      trace_part = 0;
       if (program_h.is_store(trace_index)) store_records++;
-      if (load_records < load_list.size() && load_list[load_records] == trace_index) load_records++;
+      if (load_records < load_list.size() && load_list[load_records] == trace_index) begin
+        load_records++;
+        replay_pending = 1'b0;
+      end
       trace_index++;
     endfunction
 
@@ -668,12 +754,26 @@ package mln_tb_pkg;
     endfunction
 
     function void check_device_read(mln_axi_ax_t ar);
-      mln_tb_commit_t       rec;
-      bit             [2:0] size;
+      mln_tb_commit_t              rec;
+      bit             [       2:0] size;
+      int unsigned                 ordinal;
+      ordinal = loads_read;
+
+      // A replayed load whose record now differs from the read held in the
+      // slot is read anew, and the old read is no longer owed
+      if (running && replay_pending) begin
+        rec = program_h.records[replay_index];
+        if (rec.mem_addr !== replay_read.addr || axi_size_of(rec.mem_size) !== replay_read.size) begin
+          replay_pending = 1'b0;
+          ordinal        = loads_read - 1;
+          loads_read--;
+        end
+      end
       if (!running || loads_read >= load_list.size()) begin
         fail($sformatf("pair %0d: unexpected device read of %h", pair, ar.addr));
         return;
       end
+      last_read = ar;
       rec  = program_h.records[load_list[loads_read]];
       size = axi_size_of(rec.mem_size);
       if (ar.addr !== rec.mem_addr || ar.size !== size || ar.len != 0 ||
@@ -695,7 +795,7 @@ package mln_tb_pkg;
              ));
       end
       read_cycles.push_back(cycle);
-      read_ordinals.push_back(loads_read);
+      read_ordinals.push_back(ordinal);
       loads_read++;
     endfunction
 
@@ -723,21 +823,24 @@ package mln_tb_pkg;
     // Every answer to one load record of a run carries the same error flag
     // and data, whether it came from the bus or the replay slot
     function void check_load_answer(int unsigned index, bit error, bit [63:0] data);
-      bit [64:0] answer;
+      bit    [64:0] answer;
+      string        key;
       answer = {error, error ? 64'h0 : data};
-      if (!running) return;
-      if (!load_answers.exists(index)) begin
-        load_answers[index] = answer;
-      end else if (load_answers[index] !== answer) begin
+      if (!running || index >= program_h.size()) return;
+      key = $sformatf("%0d %h %0d", index, program_h.records[index].mem_addr,
+                      program_h.records[index].mem_size);
+      if (!load_answers.exists(key)) begin
+        load_answers[key] = answer;
+      end else if (load_answers[key] !== answer) begin
         fail($sformatf(
-             "pair %0d %s: load record %0d answered with error %b data %h, first answer %b %h",
+             "pair %0d %s: load %s answered with error %b data %h, first answer %b %h",
              pair,
              program_h.name,
-             index,
+             key,
              answer[64],
              answer[63:0],
-             load_answers[index][64],
-             load_answers[index][63:0]
+             load_answers[key][64],
+             load_answers[key][63:0]
              ));
       end
     endfunction

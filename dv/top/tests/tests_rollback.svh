@@ -6,6 +6,7 @@
 `include "tests/test_rollback_restart.svh"
 `include "tests/test_rollback_retry.svh"
 `include "tests/test_rollback_resets.svh"
+`include "tests/test_rollback_csr.svh"
 
 task automatic run_rollback_test(string name, output bit found);
   found = 1'b1;
@@ -21,6 +22,7 @@ task automatic run_rollback_test(string name, output bit found);
     "rollback_pair_reset_drain":     test_rollback_pair_reset_drain();
     "rollback_pair_reset_restore":   test_rollback_pair_reset_restore();
     "rollback_pair_reset_held":      test_rollback_pair_reset_held();
+    "rollback_csr_restore":          test_rollback_csr_restore();
     default:                         found = 1'b0;
   endcase
 endtask
