@@ -416,6 +416,21 @@ module mln_tb_scoreboard
         shadow_running[p] = dcls_core_i[p][ROLE_SHADOW].rst_n === 1'b1;
 
         // -------------------------------------------------------------------
+        // Interrupts deferred until a replayed load has retired
+        // -------------------------------------------------------------------
+        if (main_in.rst_n === 1'b1) begin
+          if (!ROLLBACK_EN && main_in.irq_defer !== 1'b0) begin
+            fail($sformatf("pair %0d: irq_defer %b in a build without rollback", p,
+                           main_in.irq_defer));
+          end
+          if (pair_ref[p].replay_pending && core_retired[p][ROLE_MAIN] <= pair_ref[p].replay_index &&
+              main_in.irq_defer !== 1'b1) begin
+            fail($sformatf("pair %0d: irq_defer %b before the replayed load %0d has retired", p,
+                           main_in.irq_defer, pair_ref[p].replay_index));
+          end
+        end
+
+        // -------------------------------------------------------------------
         // Device load answers, the same on every replay
         // -------------------------------------------------------------------
         if (main_in.rst_n === 1'b1 && main_in.load_rsp.valid === 1'b1) begin
