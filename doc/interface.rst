@@ -1272,6 +1272,11 @@ sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end 
 clock                                  575 MHz, slow corner        no negative slack after routing             ``make synth``, ``make pnr``
 =====================================  ==========================  ==========================================  ============================
 
+For the restart target, a read of the pair is outstanding from the first
+cycle of its ARVALID to the cycle before its last R beat, and a write from the
+first cycle of its AWVALID to the cycle before its B response. A DRAIN cycle
+in which the pair has any such read or write is left out of the figure.
+
 In the storm, every fill read of pair 0 is answered with SLVERR on its first
 beat, and pairs 1 to 3 run a loop larger than the cache. The test plan gives
 the status of each test. Note that a fill's line can hit only from the second
