@@ -122,8 +122,9 @@ module mln_tb_core
         expected[int'(RESTORE_CSR_BASE)+int'(rec.csr_slot[k])] = rec.csr_value[k];
       end
     end
-    expected[RESTORE_PC] = (count < program_q.size()) ? program_q.records[count].pc :
-                                                        program_q.records[count-1].next_pc;
+    // Next PC of the last committed instruction, or the boot address
+    expected[RESTORE_PC] = (count == 0) ? program_q.records[0].pc :
+                                          program_q.records[count-1].next_pc;
     expected[RESTORE_COUNT] = 64'(count);
     for (int k = 0; k < GOLDEN_WORDS; k++) begin
       if (restore_values[k] !== expected[k]) begin
