@@ -531,6 +531,7 @@ package mln_tb_pkg;
     int unsigned   load_records;
     int unsigned   releases;
     int unsigned   rollbacks;
+    int unsigned   replays;
     int unsigned   first_fetches;
     bit            fetched_lines[bit     [ADDR_W-7:0]];
 
@@ -614,6 +615,7 @@ package mln_tb_pkg;
       end
       if (loads_read == load_records + 1) begin
         replay_pending = 1'b1;
+        replays++;
         replay_index   = load_list[load_records];
         replay_read    = last_read;
         if (load_list[load_records] != count) begin

@@ -27,6 +27,7 @@ localparam logic [APB_ADDR_W-1:0] RECORD_W0          = 12'h0C;
 localparam logic [APB_ADDR_W-1:0] RECORD_W1          = 12'h10;
 localparam logic [APB_ADDR_W-1:0] RECORD_W2          = 12'h14;
 localparam logic [APB_ADDR_W-1:0] RECORD_POP         = 12'h18;
+localparam logic [APB_ADDR_W-1:0] PAIR_RECOVERY      = 12'h1C;
 localparam logic [APB_ADDR_W-1:0] COUNTER_BASE       = 12'h20;
 
 localparam logic [31:0]           ID_VALUE           = 32'h4D4C_4E31;

@@ -102,8 +102,9 @@ task automatic run_rollback_programs(bit flips);
 
   fired = 0;
   for (int p = 0; p < NUM_PAIRS; p++) begin
-    $display("pair %0d %s: %0d faults fired, %0d left, %0d rollbacks", p, pair_program[p].name,
-             faults_fired[p], fault_plan[p].size() + shadow_fault[p].armed, pair_ref[p].rollbacks);
+    $display("pair %0d %s: %0d faults fired, %0d left, %0d rollbacks, %0d loads replayed", p,
+             pair_program[p].name, faults_fired[p], fault_plan[p].size() + shadow_fault[p].armed,
+             pair_ref[p].rollbacks, pair_ref[p].replays);
     if (faults_fired[p] < ROLLBACK_FIRED_MIN) begin
       fail($sformatf("pair %0d: only %0d faults fired", p, faults_fired[p]));
     end
