@@ -241,10 +241,10 @@ module mln_tb_core
         restore_done = 1'b0;
 
         // Next planned fault, armed once the pair runs again. Its record
-        // counts from the restore point.
+        // counts from the restore point unless it is absolute.
         if (ROLE == ROLE_SHADOW && !shadow_fault[PAIR].armed && fault_plan[PAIR].size() > 0) begin
           shadow_fault[PAIR] = fault_plan[PAIR].pop_front();
-          shadow_fault[PAIR].record += retire_index;
+          if (!shadow_fault[PAIR].absolute) shadow_fault[PAIR].record += retire_index;
         end
       end
 

@@ -68,6 +68,24 @@ task automatic check_rollback_events(int unsigned pair, tb_flip_log log);
   end
 endtask
 
+// The first fault of a program with device loads hits the record of one of
+// them, after its read, so that the replay slot must answer the replay
+function automatic void plan_device_load_fault(int unsigned pair);
+  int unsigned   loads[$];
+  mln_tb_fault_t fault;
+  for (int unsigned i = 0; i < pair_program[pair].size() / 3; i++) begin
+    if (pair_program[pair].is_device_load(i, device_base, device_mask)) loads.push_back(i);
+  end
+  if (loads.size() == 0) return;
+  fault = fault_on_record(rng.chance(50) ? FAULT_RETIRE_VALUE : FAULT_RETIRE_PC,
+                          loads[rng.below(loads.size())], 64'h1 << rng.below(64));
+  fault.absolute = 1'b1;
+
+  // Keep the random plan's first group clear of the retry window
+  if (fault_plan[pair].size() > 0) fault_plan[pair][0].record += 2 * RETRY_WINDOW_RESET + 16;
+  fault_plan[pair].push_front(fault);
+endfunction
+
 task automatic run_rollback_programs(bit flips);
   tb_flip_log  log;
   bit          stop_flips;
@@ -80,6 +98,7 @@ task automatic run_rollback_programs(bit flips);
   for (int p = 0; p < NUM_PAIRS; p++) begin
     plan_random_faults(p, ROLLBACK_FAULTS_PER_PAIR, RETRY_WINDOW_RESET, 600,
                        pair_program[p].size() / ROLLBACK_FAULTS_PER_PAIR);
+    plan_device_load_fault(p);
   end
 
   block_reset();
@@ -110,6 +129,9 @@ task automatic run_rollback_programs(bit flips);
     end
     fired += faults_fired[p];
     check_rollback_events(p, log);
+    if (pair_program[p].name == "device_regs" && pair_ref[p].replays == 0) begin
+      fail($sformatf("pair %0d: no device load replayed", p));
+    end
   end
   foreach (FAULT_FIELDS[k]) begin
     $display("faults on %s: %0d", FAULT_FIELDS[k].name(), fault_fields_fired[FAULT_FIELDS[k]]);
