@@ -6,6 +6,8 @@
 `include "tests/test_scrub_sweep_busy.svh"
 `include "tests/test_scrub_findings.svh"
 `include "tests/test_scrub_same_set.svh"
+`include "tests/test_scrub_reset.svh"
+`include "tests/test_scrub_matrix.svh"
 
 task automatic run_scrub_test(string name, output bit found);
   found = 1'b1;
@@ -13,6 +15,9 @@ task automatic run_scrub_test(string name, output bit found);
     "scrub_sweep_busy": test_scrub_sweep_busy();
     "scrub_findings":   test_scrub_findings();
     "scrub_same_set":   test_scrub_same_set();
+    "scrub_reset":      test_scrub_reset();
+    "scrub_bitflip":    test_scrub_bitflip();
+    "scrub_hit_latency": test_scrub_hit_latency();
     default:            found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
