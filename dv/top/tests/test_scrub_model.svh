@@ -367,7 +367,8 @@ endfunction
 // Lines the core must fetch again once found, and lines it must not
 function automatic void scrub_expect_reads(int unsigned pair, logic [ADDR_W-1:0] line,
                                            int unsigned expected, longint unsigned from,
-                                           longint unsigned to, string what);
+                                           longint unsigned to, string what,
+                                           bit refetch_ok = 1'b0);
   int unsigned reads;
   reads = corner_count_reads(pair, line, from, to);
   if (reads != expected) begin
@@ -379,7 +380,7 @@ function automatic void scrub_expect_reads(int unsigned pair, logic [ADDR_W-1:0]
     read = corner_reads[i];
     if (read.pair != pair || !read.issued || read.request < from || read.request >= to) continue;
     if (read.kind == RD_KIND_DEV || !corner_same_line(read.addr, line)) continue;
-    if (read.cls == RD_CLASS_REFETCH) begin
+    if (read.cls == RD_CLASS_REFETCH && !refetch_ok) begin
       fail($sformatf("pair %0d %s: line %h read as an error refetch", pair, what, line));
     end
   end

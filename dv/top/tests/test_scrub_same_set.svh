@@ -179,7 +179,8 @@ task automatic test_scrub_same_set();
   $display("top_scrub_same_set: tag flip in way %0d planted in cycle %0d, reported by %s in cycle %0d",
            ways[2], planted, record.kind.name(), raised[0]);
   wait_cycles(200);
-  scrub_expect_reads(pair, plain.hot, 1, planted, cycle, "hot line after the tag error");
+  scrub_expect_reads(pair, plain.hot, 1, planted, cycle, "hot line after the tag error",
+                     tokens == 1);
   if (tokens == 1) begin
     // The fetch's own refetch is an error refetch
     corner_expect_bucket(pair, SCRUB_FULL_BUCKET - 1, "after a tag error found by the fetch");
