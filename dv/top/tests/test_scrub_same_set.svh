@@ -197,31 +197,42 @@ task automatic test_scrub_same_set();
   corner_wait_retired(pair, filling.loop_start + 64, 2_000_000);
   scrub_set_interval(model, DENSE);
   wait_cycles(model.sweep_bound());
-  for (int round = 0; round < 2; round++) begin
-    string what;
-    what = round == 0 ? "data error with a fill in flight" : "tag error with a fill in flight";
-    hot_way = corner_way_of(pair, filling.hot);
+  for (int round = 0; round < 3; round++) begin
+    string       what;
+    int unsigned findings;
+    case (round)
+      0:       what = "data error with a fill in flight";
+      1:       what = "tag error with a fill in flight";
+      default: what = "clean set with a fill in flight";
+    endcase
+    findings = round == 2 ? 1 : 2;
+    hot_way  = corner_way_of(pair, filling.hot);
     if (hot_way < 0) fail($sformatf("hot line %h not resident", filling.hot));
     if (round == 0) scrub_flip_cold(pair, filling.cold[0], 1, rng.below(ECC_CODE_W), ways[0]);
-    else ways[1] = corner_way_of(pair, filling.cold[1]);
+    if (round == 1) ways[1] = corner_way_of(pair, filling.cold[1]);
     corner_flip_word(pair, hot_way, scrub_word_in(filling.hot, 0, rng.below(4)),
                      rng.below(ECC_CODE_W));
     planted = cycle;
 
+    // The tag flip waits until the fetch is held for the refill, which
+    // reads no tag
     scrub_wait_event(pair, model.sweep_bound() + 64, raised[0], fill_found);
     if (!fill_found) fail($sformatf("%s: no finding in the hot line", what));
     if (round == 1) backdoor_flip_tag(pair, ways[1], filling.set, tag_bit);
-    scrub_take_records(pair, 2, records, what);
-    if (records.size() != 2) continue;
-    model.check_data(pair, records[0], hot_way, scrub_word_in(filling.hot, 0, 0), what);
-    if (round == 0) begin
-      model.check_data(pair, records[1], ways[0], {records[1].addr[ADDR_W-1:5], 5'b0}, what);
-      if (!corner_same_line(records[1].addr, filling.cold[0])) fail("second finding in another line");
-    end else begin
-      model.check_tag(pair, records[1], 1 << ways[1], filling.set, what);
+    scrub_take_records(pair, findings, records, what);
+    if (records.size() == findings) begin
+      model.check_data(pair, records[0], hot_way, scrub_word_in(filling.hot, 0, 0), what);
+      if (round == 0) begin
+        model.check_data(pair, records[1], ways[0], {records[1].addr[ADDR_W-1:5], 5'b0}, what);
+        if (!corner_same_line(records[1].addr, filling.cold[0])) begin
+          fail("second finding in another line");
+        end
+      end
+      if (round == 1) model.check_tag(pair, records[1], 1 << ways[1], filling.set, what);
     end
 
-    // The refill of the hot line was in flight at the second forced read
+    // The refill of the hot line was in flight at the next forced read
+    wait_cycles(200);
     fill_found = 1'b0;
     foreach (corner_reads[i]) begin
       if (corner_reads[i].pair == pair && corner_reads[i].request >= planted &&
@@ -231,14 +242,13 @@ task automatic test_scrub_same_set();
         break;
       end
     end
-    wait_cycles(200);
     if (!fill_found) begin
       fail($sformatf("%s: hot line not refilled", what));
     end else begin
       longint unsigned second;
       second = raised[0] - depth + model.interval + 1;
       $display("top_scrub_same_set: %s: hot line refill %0d to %0d, next forced read near %0d", what,
-               fill.request, fill.last, second);
+               fill.issue, fill.last, second);
       if (second < fill.issue || second > fill.last + 1) begin
         fail($sformatf("%s: forced read of row %0d near cycle %0d outside the refill %0d to %0d",
                        what, 2 * filling.set + 1, second, fill.issue, fill.last));
@@ -253,7 +263,7 @@ task automatic test_scrub_same_set();
   wait_programs();
 
   expected = '{default: 0};
-  expected[EVT_SCRUB_DATA] = 5;
+  expected[EVT_SCRUB_DATA] = 6;
   expected[EVT_SCRUB_TAG] = tokens == 0 ? 2 : 1;
   expected[EVT_TAG_PARITY] = tokens;
   corner_expect_counters(pair, expected);
