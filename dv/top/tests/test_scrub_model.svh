@@ -12,7 +12,9 @@ localparam logic [APB_ADDR_W-1:0] SCRUB_REG_INTERVAL     = 12'h02C;
 localparam logic [APB_ADDR_W-1:0] SCRUB_REG_RECOVERY     = 12'h1C;
 
 localparam int unsigned           SCRUB_INTERVAL_RESET   = 64;
-localparam int unsigned           SCRUB_PIPE_DEPTH       = 8;
+localparam int unsigned           SCRUB_GOLDEN_WAIT      = 4;
+localparam int unsigned           SCRUB_EVENT_LATENCY    = 3;
+localparam int unsigned           SCRUB_FIND_SLACK       = 8;
 localparam int unsigned           SCRUB_POLL_CYCLES      = 3;
 localparam int unsigned           SCRUB_RESTART_MAX      = 120;
 localparam int unsigned           SCRUB_FULL_BUCKET      = 8;
@@ -29,11 +31,13 @@ endfunction
 // Reference model
 // ============================================================================
 
-// Transaction-level scrubber of one pair. The scrubber reads one cache row
-// per array cycle it is given, rows 0 to 255, then the golden words 0 to 80
-// in the full build. It is given an idle cycle when there is one and forces
-// a cycle after N cycles without one, so with the fetch port busy in every
-// cycle each row costs exactly N + 1 cycles.
+// Transaction-level scrubber of one pair. Each row is requested in the
+// cycle after the previous acknowledge and turns forced N cycles later, so
+// with the fetch port busy in every cycle a row takes exactly N + 1 cycles,
+// rows 0 to 255 in turn. In the full build the golden scan waits four
+// cycles for the last cache events and then takes targets 0 to 80, one per
+// cycle. A sweep ends with its count in RECOVERY, and the next one starts
+// in the same cycle.
 class tb_scrub_ref;
   bit          rollback;
   int unsigned interval;
@@ -43,33 +47,39 @@ class tb_scrub_ref;
     interval      = SCRUB_INTERVAL_RESET;
   endfunction
 
-  function int unsigned golden_words();
-    return rollback ? GOLDEN_WORDS : 0;
+  function int unsigned pipe_depth();
+    return rollback ? SCRUB_GOLDEN_WAIT : 0;
   endfunction
 
-  // Sweep bound of the specification, pipeline depth included
+  function int unsigned golden_time();
+    return rollback ? GOLDEN_WORDS + pipe_depth() : 0;
+  endfunction
+
+  // Requirement: 256 x (N + 1) + 81 plus the pipeline depth
   function int unsigned sweep_bound();
-    return CACHE_ROWS * (interval + 1) + GOLDEN_WORDS + SCRUB_PIPE_DEPTH;
+    return CACHE_ROWS * (interval + 1) + GOLDEN_WORDS + pipe_depth();
   endfunction
 
-  // Shortest sweep while the fetch port takes every cycle it is given
-  function int unsigned sweep_floor();
-    return CACHE_ROWS * (interval + 1) + golden_words();
+  // Sweep with every row waiting for its forced read, and no finding or
+  // pause in it
+  function int unsigned sweep_time();
+    return CACHE_ROWS * (interval + 1) + golden_time();
   endfunction
 
-  // Longest run of fetches accepted back to back: N in the cache rows, and
-  // once a sweep the golden scan on top
+  // Fetches accepted back to back: at most N while rows are read, and at
+  // most once a sweep N plus the golden scan
   function int unsigned run_limit();
     return interval;
   endfunction
 
   function int unsigned run_limit_at_wrap();
-    return interval + golden_words() + SCRUB_PIPE_DEPTH;
+    return interval + golden_time() + 1;
   endfunction
 
-  // A fault planted at cycle f is reported by f + sweep bound at the latest
+  // A fault planted at cycle f is reported within one sweep, the event
+  // latency and a few cycles for the events of the sweep itself
   function longint unsigned deadline(longint unsigned planted);
-    return planted + sweep_bound();
+    return planted + sweep_time() + SCRUB_FIND_SLACK;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -7,12 +7,12 @@ task automatic scrub_first_sweep(int unsigned pair, tb_scrub_ref model, int unsi
                                  longint unsigned released, string what);
   logic        [31:0] data;
   longint unsigned    limit;
-  limit = released + model.sweep_bound() + SCRUB_POLL_CYCLES + 2;
+  limit = released + model.sweep_time() + SCRUB_POLL_CYCLES + 2;
   do begin
     reg_read(pair_reg(pair, SCRUB_REG_RECOVERY), data);
   end while (32'(data[31:16]) == previous && cycle <= limit + 64);
-  $display("top_scrub_reset: %s: pair %0d sweep %0d done %0d cycles after the release (bound %0d)",
-           what, pair, data[31:16], cycle - released, model.sweep_bound());
+  $display("top_scrub_reset: %s: pair %0d sweep %0d done %0d cycles after the release (at most %0d)",
+           what, pair, data[31:16], cycle - released, model.sweep_time());
   if (32'(data[31:16]) != previous + 1 || cycle > limit) begin
     fail($sformatf(
          "%s: pair %0d sweep count %0d at %0d cycles after the release, expected %0d within %0d",
@@ -21,7 +21,7 @@ task automatic scrub_first_sweep(int unsigned pair, tb_scrub_ref model, int unsi
          data[31:16],
          cycle - released,
          previous + 1,
-         model.sweep_bound()
+         model.sweep_time()
          ));
   end
 endtask

@@ -41,9 +41,9 @@ function automatic longint unsigned scrub_meeting(int unsigned pair, int unsigne
                                                   longint unsigned raised, string what);
   int index;
   index = scrub_stall_before(pair, raised);
-  if (index < 0 || raised - scrub_stalls[pair][index].cycle > SCRUB_PIPE_DEPTH) begin
+  if (index < 0 || raised - scrub_stalls[pair][index].cycle > SCRUB_EVENT_LATENCY + 1) begin
     fail($sformatf("pair %0d %s: no held fetch within %0d cycles before the finding", pair, what,
-                   SCRUB_PIPE_DEPTH));
+                   SCRUB_EVENT_LATENCY + 1));
     return 0;
   end
   if (set_of(scrub_stalls[pair][index].addr) != set) begin
@@ -139,16 +139,16 @@ task automatic test_scrub_same_set();
   depth  = 32'(raised[0] - forced[0]);
   $display("top_scrub_same_set: forced reads of row %0d at %0d and %0d, period %0d, finding %0d cycles after the read",
            2 * plain.set + 1, forced[0], forced[1], period, depth);
-  if (period < model.sweep_floor() || period > model.sweep_bound()) begin
-    fail($sformatf("sweep period %0d outside %0d to %0d", period, model.sweep_floor(),
-                   model.sweep_bound()));
+  if (period < model.sweep_time() || period > model.sweep_time() + SCRUB_FIND_SLACK) begin
+    fail($sformatf("sweep period %0d outside %0d to %0d", period, model.sweep_time(),
+                   model.sweep_time() + SCRUB_FIND_SLACK));
   end
 
   // ---------------------------------------------------------------------------
   // Clean set: the forced read wins one sweep later, nothing is raised
   // ---------------------------------------------------------------------------
   forced[2] = forced[1] + period;
-  corner_wait_until(forced[2] + 2 * SCRUB_PIPE_DEPTH);
+  corner_wait_until(forced[2] + SCRUB_FIND_SLACK);
   if (scrub_stall_at(pair, forced[2]) < 0) begin
     fail($sformatf("pair %0d: fetch not held in cycle %0d of the forced read of a clean set", pair,
                    forced[2]));

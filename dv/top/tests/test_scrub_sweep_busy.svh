@@ -56,17 +56,19 @@ task automatic scrub_measure_phase(int unsigned pair, tb_scrub_ref model, scrub_
 
   stats                 = scrub_sweep_stats(pair, from, to);
   $display(
-      "top_scrub_sweep_busy: %s, N = %0d: %0d sweeps, %0d to %0d cycles (mean %0.1f), bound %0d, fetch port %0d%% presented %0d%% accepted",
+      "top_scrub_sweep_busy: %s, N = %0d: %0d sweeps, %0d to %0d cycles (mean %0.1f), busy sweep time %0d, bound %0d, fetch port %0d%% presented %0d%% accepted",
       phase.label, model.interval, stats.count, stats.shortest, stats.longest, stats.mean,
-      model.sweep_bound(), 100 * presented / (to - from), 100 * accepted / (to - from));
+      model.sweep_time(), model.sweep_bound(), 100 * presented / (to - from),
+      100 * accepted / (to - from));
 
   if (stats.count < 2) fail($sformatf("%s: only %0d sweeps measured", phase.label, stats.count));
-  if (stats.longest > model.sweep_bound() + SCRUB_POLL_CYCLES) begin
+  if (stats.longest > model.sweep_time() + SCRUB_POLL_CYCLES) begin
     fail($sformatf(
-         "%s, N = %0d: sweep of %0d cycles, bound %0d",
+         "%s, N = %0d: sweep of %0d cycles, at most %0d (bound %0d)",
          phase.label,
          model.interval,
          stats.longest,
+         model.sweep_time(),
          model.sweep_bound()
          ));
   end
@@ -76,13 +78,13 @@ task automatic scrub_measure_phase(int unsigned pair, tb_scrub_ref model, scrub_
     if (presented + 8 < to - from) begin
       fail($sformatf("%s: fetch presented in %0d of %0d cycles", phase.label, presented, to - from));
     end
-    if (stats.count > 0 && stats.shortest + SCRUB_POLL_CYCLES < model.sweep_floor()) begin
+    if (stats.count > 0 && stats.shortest + SCRUB_POLL_CYCLES < model.sweep_time()) begin
       fail($sformatf(
            "%s, N = %0d: sweep of %0d cycles with the port busy, expected at least %0d",
            phase.label,
            model.interval,
            stats.shortest,
-           model.sweep_floor()
+           model.sweep_time()
            ));
     end
   end
