@@ -158,7 +158,7 @@ task automatic test_scrub_golden_single();
   expected[EVT_MISMATCH] = 3;
   corner_expect_counters(pair, expected);
   reg_expect(pair_reg(pair, PAIR_STATUS), 32'(PAIR_RUN), 32'h0001_0007);
-  reg_expect(pair_reg(pair, SCRUB_REG_RECOVERY), 32'h0303, 32'hFFFF);
+  reg_expect(pair_reg(pair, RECOVERY), 32'h0303, 32'hFFFF);
   corner_check_others(pair, 1'b0);
 endtask
 
@@ -211,7 +211,7 @@ task automatic test_scrub_golden_double();
   if (dcls_core[pair][ROLE_MAIN].rst_n !== 1'b0 || irq_fatal[pair] !== 1'b1) begin
     fail("held pair with its core out of reset or irq_fatal low");
   end
-  reg_expect(pair_reg(pair, SCRUB_REG_RECOVERY), 32'h0, 32'hFFFF);
+  reg_expect(pair_reg(pair, RECOVERY), 32'h0, 32'hFFFF);
   scrub_take_records(pair, 2, records, "mismatch with the golden state unusable");
   if (records.size() == 2 && (records[0].kind != EVT_MISMATCH || records[1].kind != EVT_HELD)) begin
     fail($sformatf("records %s and %s, expected EVT_MISMATCH and EVT_HELD", records[0].kind.name(),
@@ -283,7 +283,7 @@ task automatic test_scrub_restart();
 
   wait_programs();
 
-  reg_expect(pair_reg(pair, SCRUB_REG_RECOVERY), {16'h0, 8'(ROLLBACKS), 8'(ROLLBACKS)}, 32'hFFFF);
+  reg_expect(pair_reg(pair, RECOVERY), {16'h0, 8'(ROLLBACKS), 8'(ROLLBACKS)}, 32'hFFFF);
   expected = '{default: 0};
   expected[EVT_MISMATCH] = ROLLBACKS;
   corner_expect_counters(pair, expected);
@@ -348,7 +348,7 @@ task automatic test_scrub_golden_race();
   corner_background(pair, program_h, 1'b0);
   corner_start();
   scrub_set_interval(model, 1);
-  reg_write(SCRUB_REG_RETRY_WINDOW, 32'd16);
+  reg_write(REG_RETRY_WINDOW, 32'd16);
   corner_wait_retired(pair, 200);
 
   found     = 0;

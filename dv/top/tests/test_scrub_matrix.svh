@@ -125,7 +125,7 @@ task automatic test_scrub_bitflip();
 
   block_reset();
   first_access_after_block_reset();
-  reg_expect(REG_BUILD, scrub_build_value());
+  reg_expect(REG_BUILD, BUILD_VALUE);
 
   stop_flips = 1'b0;
   fork

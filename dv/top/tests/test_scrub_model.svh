@@ -7,9 +7,7 @@
 // ============================================================================
 
 // verilog_format: off
-localparam logic [APB_ADDR_W-1:0] SCRUB_REG_RETRY_WINDOW = 12'h028;
-localparam logic [APB_ADDR_W-1:0] SCRUB_REG_INTERVAL     = 12'h02C;
-localparam logic [APB_ADDR_W-1:0] SCRUB_REG_RECOVERY     = 12'h1C;
+localparam logic [APB_ADDR_W-1:0] RECOVERY               = 12'h1C;
 
 localparam int unsigned           SCRUB_INTERVAL_RESET   = 64;
 localparam int unsigned           SCRUB_GOLDEN_WAIT      = 4;
@@ -22,10 +20,6 @@ localparam int unsigned           SCRUB_FULL_BUCKET      = 8;
 localparam int unsigned           STATUS_GOLDEN_UNUSABLE = 16;
 localparam int unsigned           STATUS_IRQ_FATAL       = 18;
 // verilog_format: on
-
-function automatic logic [31:0] scrub_build_value();
-  return BUILD_VALUE | 32'(SCRUBBER_EN) << 1 | 32'(ROLLBACK_EN);
-endfunction
 
 // ============================================================================
 // Reference model
@@ -227,7 +221,7 @@ task automatic scrub_poll(int unsigned pair);
       continue;
     end
     scrub_poll_busy[pair] = 1'b1;
-    u_apb.read(pair_reg(pair, SCRUB_REG_RECOVERY), data, slverr);
+    u_apb.read(pair_reg(pair, RECOVERY), data, slverr);
     scrub_poll_busy[pair] = 1'b0;
     if (slverr !== 1'b0) begin
       fail($sformatf("pair %0d: RECOVERY read ends with PSLVERR", pair));
@@ -264,7 +258,7 @@ endtask
 
 task automatic scrub_read_sweeps(int unsigned pair, output int unsigned count);
   logic [31:0] data;
-  reg_read(pair_reg(pair, SCRUB_REG_RECOVERY), data);
+  reg_read(pair_reg(pair, RECOVERY), data);
   count = 32'(data[31:16]);
 endtask
 
@@ -356,7 +350,7 @@ endtask
 
 task automatic scrub_set_interval(tb_scrub_ref model, int unsigned interval);
   scrub_apb_claim();
-  reg_write(SCRUB_REG_INTERVAL, 32'(interval));
+  reg_write(REG_SCRUB_INTERVAL, 32'(interval));
   scrub_apb_release();
   model.interval = interval;
 endtask

@@ -9,7 +9,7 @@ task automatic scrub_first_sweep(int unsigned pair, tb_scrub_ref model, int unsi
   longint unsigned    limit;
   limit = released + model.sweep_time() + SCRUB_POLL_CYCLES + 2;
   do begin
-    reg_read(pair_reg(pair, SCRUB_REG_RECOVERY), data);
+    reg_read(pair_reg(pair, RECOVERY), data);
   end while (32'(data[31:16]) == previous && cycle <= limit + 64);
   $display("top_scrub_reset: %s: pair %0d sweep %0d done %0d cycles after the release (at most %0d)",
            what, pair, data[31:16], cycle - released, model.sweep_time());
@@ -58,9 +58,9 @@ task automatic test_scrub_reset();
   released = cycle;
   first_access_after_block_reset(1'b1);
   model.interval = SCRUB_INTERVAL_RESET;
-  reg_expect(REG_BUILD, scrub_build_value());
-  reg_expect(SCRUB_REG_INTERVAL, SCRUB_INTERVAL_RESET);
-  for (int p = 0; p < NUM_PAIRS; p++) reg_expect(pair_reg(p, SCRUB_REG_RECOVERY), 32'h0);
+  reg_expect(REG_BUILD, BUILD_VALUE);
+  reg_expect(REG_SCRUB_INTERVAL, SCRUB_INTERVAL_RESET);
+  for (int p = 0; p < NUM_PAIRS; p++) reg_expect(pair_reg(p, RECOVERY), 32'h0);
   scrub_first_sweep(0, model, 0, released, "block reset");
   scrub_set_interval(model, 1);
 
