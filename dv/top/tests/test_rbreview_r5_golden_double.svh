@@ -42,9 +42,11 @@ task automatic test_rbreview_r5_golden_double();
       dcls_core[pair][ROLE_SHADOW].rst_n !== 1'b0) begin
     fail($sformatf("pair %0d left reset after a golden double-bit error", pair));
   end
-  if (rbreview_restores[pair][0].complete) begin
-    fail($sformatf("restore cut by the double-bit error still sent its final word (%0d words)",
-                   rbreview_restores[pair][0].words));
+  if (rbreview_restores[pair][0].complete || rbreview_restores[pair][0].words != target ||
+      !rbreview_restores[pair][0].ordered) begin
+    fail($sformatf("restore cut at word %0d sent %0d words, ordered %b, final word %b", target,
+                   rbreview_restores[pair][0].words, rbreview_restores[pair][0].ordered,
+                   rbreview_restores[pair][0].complete));
   end
   if (irq_fatal[pair] !== 1'b1) fail("irq_fatal low in HELD");
   rbreview_expect_status(pair, PAIR_HELD, 0, "after the double-bit error");

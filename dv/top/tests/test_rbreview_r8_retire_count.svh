@@ -10,6 +10,8 @@ task automatic test_rbreview_r8_retire_count();
   localparam int unsigned BURST_MIN   = 14;
   localparam int unsigned FLIP_BASE   = 1;
   localparam int unsigned FLIP_DELTA  = 2;
+  localparam int unsigned DELTA_BIT   = 1;
+  localparam logic [7:0]  DELTA_SYND  = 8'b1011;
   // verilog_format: on
   mln_tb_program                program_h;
   int unsigned                  pair;
@@ -46,7 +48,7 @@ task automatic test_rbreview_r8_retire_count();
     committed = corner_trace_count[pair];
     case (k)
       FLIP_BASE:  rbreview_flip(pair, RESTORE_COUNT, rng.below(ECC_CODE_W));
-      FLIP_DELTA: rbreview_flip_delta(pair, 1);
+      FLIP_DELTA: rbreview_flip_delta(pair, DELTA_BIT);
       default:    ;
     endcase
     if (k + 1 < ROLLBACKS) begin
@@ -83,7 +85,8 @@ task automatic test_rbreview_r8_retire_count();
     events.push_back(rbreview_event(EVT_MISMATCH, 8'b100));
     counts[EVT_MISMATCH]++;
     if (k == FLIP_BASE || k == FLIP_DELTA) begin
-      events.push_back(rbreview_event(EVT_GOLDEN_SINGLE, -1, RESTORE_COUNT));
+      events.push_back(rbreview_event(EVT_GOLDEN_SINGLE, (k == FLIP_DELTA) ? int'(DELTA_SYND) : -1,
+                                      RESTORE_COUNT));
       counts[EVT_GOLDEN_SINGLE]++;
     end
     rbreview_expect_records(pair, events, what);

@@ -104,7 +104,10 @@ task automatic test_rbreview_second_error();
   if (held) begin
     wait_cycles(400);
     if (corner_runs[pair].size() != 1) fail("pair released after a golden double-bit error");
-    if (rbreview_restores[pair][0].complete) fail("cut restore still sent its final word");
+    if (rbreview_restores[pair][0].complete || rbreview_restores[pair][0].words != target) begin
+      fail($sformatf("restore cut at word %0d sent %0d words, final word %b", target,
+                     rbreview_restores[pair][0].words, rbreview_restores[pair][0].complete));
+    end
     rbreview_expect_status(pair, PAIR_HELD, 0, "after the double-bit error");
     events.push_back(rbreview_event(EVT_GOLDEN_DOUBLE, -1, target));
     events.push_back(rbreview_event(EVT_HELD));

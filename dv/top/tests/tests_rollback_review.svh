@@ -160,6 +160,13 @@ function automatic longint unsigned rbreview_retire_cycle(int unsigned pair, log
   return 0;
 endfunction
 
+function automatic int unsigned rbreview_record_total(mln_tb_program program_h);
+  int unsigned total;
+  total = 0;
+  foreach (program_h.records[i]) total += record_count(program_h.records[i]);
+  return total;
+endfunction
+
 function automatic int unsigned rbreview_traces_at(int unsigned pair, logic [63:0] pc);
   int unsigned count;
   count = 0;
@@ -230,8 +237,7 @@ endfunction
 // Expected golden state from a log
 // ============================================================================
 
-// State after the first count instructions: PC, registers and retire count.
-// CSR slots stay zero, as no synthetic program of these tests writes one.
+// State after the first count instructions of a log
 function automatic void rbreview_log_state(mln_tb_program program_h, int unsigned count,
                                            logic [63:0] boot, output bit [63:0] state[GOLDEN_WORDS]);
   foreach (state[k]) state[k] = '0;
@@ -241,6 +247,9 @@ function automatic void rbreview_log_state(mln_tb_program program_h, int unsigne
     rec = program_h.records[i];
     if (rec.rd_file == RD_X && rec.rd_index != 0) state[int'(RESTORE_X_BASE)+rec.rd_index] = rec.rd_value;
     if (rec.rd_file == RD_F) state[int'(RESTORE_F_BASE)+rec.rd_index] = rec.rd_value;
+    for (int unsigned k = 0; k < rec.csr_count && k < RECORDS_MAX; k++) begin
+      state[int'(RESTORE_CSR_BASE)+int'(rec.csr_slot[k])] = rec.csr_value[k];
+    end
     state[RESTORE_PC] = rec.next_pc;
   end
   state[RESTORE_COUNT] = 64'(count);
@@ -472,10 +481,12 @@ endtask
 // ============================================================================
 
 `include "tests/test_rbreview_r3_replay_slverr.svh"
+`include "tests/test_rbreview_r4_third_record.svh"
 `include "tests/test_rbreview_r5_golden_double.svh"
 `include "tests/test_rbreview_r8_retire_count.svh"
 `include "tests/test_rbreview_s3_reset_state.svh"
 `include "tests/test_rbreview_s4_replay_slot.svh"
+`include "tests/test_rbreview_s4_trap_at_load.svh"
 `include "tests/test_rbreview_write_burst.svh"
 `include "tests/test_rbreview_second_error.svh"
 `include "tests/test_rbreview_replay_diverge.svh"
@@ -484,10 +495,12 @@ task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "rbreview_r3_replay_slverr":  test_rbreview_r3_replay_slverr();
+    "rbreview_r4_third_record":   test_rbreview_r4_third_record();
     "rbreview_r5_golden_double":  test_rbreview_r5_golden_double();
     "rbreview_r8_retire_count":   test_rbreview_r8_retire_count();
     "rbreview_s3_reset_state":    test_rbreview_s3_reset_state();
     "rbreview_s4_replay_slot":    test_rbreview_s4_replay_slot();
+    "rbreview_s4_trap_at_load":   test_rbreview_s4_trap_at_load();
     "rbreview_write_burst":       test_rbreview_write_burst();
     "rbreview_second_error":      test_rbreview_second_error();
     "rbreview_replay_diverge":    test_rbreview_replay_diverge();
