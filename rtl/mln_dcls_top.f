@@ -11,10 +11,13 @@ rtl/mln_icache_fill.sv
 rtl/mln_icache_replay.sv
 rtl/mln_icache_scrub.sv
 rtl/mln_icache.sv
+rtl/mln_scrubber.sv
 rtl/mln_lockstep_cmp.sv
 rtl/mln_commit_queue.sv
 rtl/mln_store_buffer.sv
 rtl/mln_pair_ctrl.sv
+rtl/mln_golden_count.sv
+rtl/mln_golden_file.sv
 rtl/mln_pair.sv
 rtl/mln_token_bucket.sv
 rtl/mln_fill_arbiter.sv
