@@ -100,7 +100,7 @@ task automatic test_rbreview_r3_replay_slverr();
   corner_expect_counters(pair, counts);
 
   // Pair reset: a new run reads the device again
-  corner_pair_reset(pair);
+  rbreview_pair_reset(pair);
   corner_wait_run(pair);
   rerun = cycle;
   wait_programs();

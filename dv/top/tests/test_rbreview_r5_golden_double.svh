@@ -62,11 +62,12 @@ task automatic test_rbreview_r5_golden_double();
 
   // Software pair reset: both cores start at the boot address
   shadow_fault[pair] = fault_on_record(FAULT_RETIRE_VALUE, second_fault, RBREVIEW_VALUE_FLIP);
-  corner_pair_reset(pair);
+  rbreview_pair_reset(pair);
   corner_wait_run(pair);
   wait_cycles(4);
   rbreview_check_first_fetch(pair, boot_addr[pair], "after the pair reset");
-  if (rbreview_restores[pair].size() != 1) fail("restore words sent for a pair reset");
+  rbreview_check_reset_restore(pair, boot_addr[pair], "after the pair reset");
+  if (rbreview_restores[pair].size() != 1) fail("rollback restore sent for a pair reset");
   if (corner_runs[pair].size() != 2) fail("pair not released once by its pair reset");
   rbreview_expect_status(pair, PAIR_RUN, 0, "after the pair reset");
   if (irq_fatal[pair] !== 1'b0) fail("irq_fatal still high after the pair reset");

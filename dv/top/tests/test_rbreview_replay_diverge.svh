@@ -99,6 +99,8 @@ task automatic test_rbreview_replay_diverge();
   counts[EVT_MISMATCH]       = LOADS;
   counts[EVT_REPLAY_DIVERGE] = LOADS;
   corner_expect_counters(pair, counts);
-  rbreview_expect_status(pair, PAIR_RUN, 0, "at the end");
+  rbreview_expect_status(pair, PAIR_RUN,
+                         rbreview_retries_left(program_h.size() - load_index[LOADS-1], 1),
+                         "at the end");
   corner_check_others(pair, 1'b1);
 endtask

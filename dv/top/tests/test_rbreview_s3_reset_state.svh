@@ -33,6 +33,7 @@ task automatic test_rbreview_s3_reset_state();
 
   // Mismatch on the first record after the block reset
   rbreview_wait_runs(pair, 2);
+  rbreview_check_reset_restore(pair, program_first.records[0].pc, "after the block reset");
   rbreview_log_state(program_first, 0, boot_addr[pair], expected_state);
   rbreview_check_restore(pair, 0, expected_state, "rollback after the block reset");
   rbreview_check_first_fetch(pair, boot_addr[pair], "after the first rollback");
@@ -42,10 +43,11 @@ task automatic test_rbreview_s3_reset_state();
   // Second program from its own boot address after a pair reset in mid-run
   corner_wait_retired(pair, program_first.size() / 2);
   pair_program[pair] = program_second;
-  corner_pair_reset(pair);
+  rbreview_pair_reset(pair);
   wait_cycles(4);
   shadow_fault[pair] = fault_on_record(FAULT_RETIRE_VALUE, 0, RBREVIEW_VALUE_FLIP);
   rbreview_wait_runs(pair, 4);
+  rbreview_check_reset_restore(pair, program_second.records[0].pc, "after the pair reset");
   rbreview_log_state(program_second, 0, boot_addr[pair], expected_state);
   if (boot_addr[pair] != program_second.records[0].pc) fail("boot address not the second program's");
   rbreview_check_restore(pair, 1, expected_state, "rollback after the pair reset");
@@ -55,7 +57,7 @@ task automatic test_rbreview_s3_reset_state();
 
   // A few records in after another pair reset
   corner_wait_retired(pair, program_second.size() / 2);
-  corner_pair_reset(pair);
+  rbreview_pair_reset(pair);
   wait_cycles(4);
   shadow_fault[pair] = fault_on_record(FAULT_RETIRE_VALUE, early_fault, RBREVIEW_VALUE_FLIP);
   rbreview_wait_runs(pair, 6);

@@ -91,7 +91,7 @@ task automatic test_rbreview_s4_trap_at_load();
 
   // A pair reset runs the program again, with one new read of the device
   fetch_error_trap[pair] = 1'b0;
-  corner_pair_reset(pair);
+  rbreview_pair_reset(pair);
   corner_wait_run(pair);
   wait_programs();
   if (rbreview_device_reads(pair, load_addr) != 2) begin

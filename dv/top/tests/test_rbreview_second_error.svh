@@ -115,7 +115,7 @@ task automatic test_rbreview_second_error();
     counts[EVT_HELD]          = 1;
     rbreview_expect_records(pair, events, "in HELD");
     corner_expect_counters(pair, counts);
-    corner_pair_reset(pair);
+    rbreview_pair_reset(pair);
     corner_wait_run(pair);
     wait_programs();
     rbreview_expect_status(pair, PAIR_RUN, 0, "after the pair reset");

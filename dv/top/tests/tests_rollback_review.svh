@@ -47,10 +47,16 @@ typedef struct {
   logic [ADDR_W-1:0] addr;
 } rbreview_event_t;
 
+// A restore after a block or pair reset brings back the reset state and
+// goes to its own queue, so that rbreview_restores holds rollbacks only.
 bit                rbreview_monitor_on;
 bit                rbreview_in_restore [NUM_PAIRS];
+bit                rbreview_rolling    [NUM_PAIRS];
+bit                rbreview_released   [NUM_PAIRS];
+bit                rbreview_reset_sent [NUM_PAIRS];
 bit                rbreview_running    [NUM_PAIRS] [NUM_ROLES];
 rbreview_restore_t rbreview_restores   [NUM_PAIRS] [        $];
+rbreview_restore_t rbreview_reset_restores[NUM_PAIRS] [     $];
 rbreview_level_t   rbreview_defer      [NUM_PAIRS] [        $];
 rbreview_retire_t  rbreview_retires    [NUM_PAIRS] [        $];
 rbreview_retire_t  rbreview_traces     [NUM_PAIRS] [        $];
@@ -60,8 +66,12 @@ longint unsigned   rbreview_restore_reads[NUM_PAIRS];
 function automatic void rbreview_clear_logs();
   for (int p = 0; p < NUM_PAIRS; p++) begin
     rbreview_in_restore[p]    = 1'b0;
+    rbreview_rolling[p]       = 1'b0;
+    rbreview_released[p]      = 1'b0;
+    rbreview_reset_sent[p]    = 1'b0;
     rbreview_restore_reads[p] = 0;
     rbreview_restores[p].delete();
+    rbreview_reset_restores[p].delete();
     rbreview_defer[p].delete();
     rbreview_retires[p].delete();
     rbreview_traces[p].delete();
@@ -76,9 +86,20 @@ endfunction
 // Monitor
 // ============================================================================
 
+function automatic rbreview_restore_t rbreview_take_word(rbreview_restore_t episode,
+                                                         mln_restore_t word);
+  if (32'(word.target) != episode.words) episode.ordered = 1'b0;
+  if (32'(word.target) < GOLDEN_WORDS) episode.value[word.target] = word.value;
+  episode.words++;
+  if (word.last === 1'b1) begin
+    episode.complete = 1'b1;
+    episode.finish   = cycle;
+  end
+  return episode;
+endfunction
+
 function automatic void rbreview_sample_restore(int unsigned p, mln_restore_t word);
   rbreview_restore_t episode;
-  int unsigned       last;
   if (!rbreview_in_restore[p]) begin
     episode.start    = cycle;
     episode.finish   = 0;
@@ -86,16 +107,15 @@ function automatic void rbreview_sample_restore(int unsigned p, mln_restore_t wo
     episode.ordered  = 1'b1;
     episode.complete = 1'b0;
     foreach (episode.value[k]) episode.value[k] = '0;
-    rbreview_restores[p].push_back(episode);
+    rbreview_rolling[p] = rbreview_released[p] && !rbreview_reset_sent[p];
+    if (rbreview_rolling[p]) rbreview_restores[p].push_back(episode);
+    else rbreview_reset_restores[p].push_back(episode);
     rbreview_in_restore[p] = 1'b1;
   end
-  last = rbreview_restores[p].size() - 1;
-  if (32'(word.target) != rbreview_restores[p][last].words) rbreview_restores[p][last].ordered = 1'b0;
-  if (32'(word.target) < GOLDEN_WORDS) rbreview_restores[p][last].value[word.target] = word.value;
-  rbreview_restores[p][last].words++;
-  if (word.last === 1'b1) begin
-    rbreview_restores[p][last].complete = 1'b1;
-    rbreview_restores[p][last].finish   = cycle;
+  if (rbreview_rolling[p]) begin
+    rbreview_restores[p][$] = rbreview_take_word(rbreview_restores[p][$], word);
+  end else begin
+    rbreview_reset_restores[p][$] = rbreview_take_word(rbreview_reset_restores[p][$], word);
   end
 endfunction
 
@@ -120,6 +140,10 @@ function automatic void rbreview_sample_pair(int unsigned p);
       rbreview_running[p][r] = 1'b0;
     end else if (!rbreview_running[p][r]) begin
       rbreview_running[p][r] = 1'b1;
+      if (r == ROLE_MAIN) begin
+        rbreview_released[p]   = 1'b1;
+        rbreview_reset_sent[p] = 1'b0;
+      end
       rbreview_first_fetch[p][r].push_back(core_dcls[p][r].fetch_req.valid === 1'b1 ?
                                            core_dcls[p][r].fetch_req.addr : '1);
     end
@@ -281,6 +305,29 @@ function automatic void rbreview_check_restore(int unsigned pair, int unsigned i
   end
 endfunction
 
+// The last restore after a reset holds the reset state of boot
+function automatic void rbreview_check_reset_restore(int unsigned pair, logic [63:0] boot,
+                                                     string what);
+  rbreview_restore_t episode;
+  if (rbreview_reset_restores[pair].size() == 0) begin
+    fail($sformatf("pair %0d %s: no restore after the reset", pair, what));
+    return;
+  end
+  episode = rbreview_reset_restores[pair][$];
+  if (!episode.complete || !episode.ordered || episode.words != GOLDEN_WORDS) begin
+    fail($sformatf("pair %0d %s: reset restore of %0d words, ordered %b, final word %b", pair,
+                   what, episode.words, episode.ordered, episode.complete));
+  end
+  for (int k = 0; k < GOLDEN_WORDS; k++) begin
+    logic [63:0] expected;
+    expected = (k == RESTORE_PC) ? boot : '0;
+    if (episode.value[k] !== expected) begin
+      fail($sformatf("pair %0d %s: reset restore word %0d is %h, expected %h", pair, what, k,
+                     episode.value[k], expected));
+    end
+  end
+endfunction
+
 // ============================================================================
 // Test steps
 // ============================================================================
@@ -291,6 +338,11 @@ task automatic rbreview_start(int unsigned pair, mln_tb_program program_h, bit o
   rbreview_clear_logs();
   rbreview_monitor_on = 1'b1;
   corner_start();
+endtask
+
+task automatic rbreview_pair_reset(int unsigned pair);
+  rbreview_reset_sent[pair] = 1'b1;
+  corner_pair_reset(pair);
 endtask
 
 task automatic rbreview_wait_restore(int unsigned pair, int unsigned index,
