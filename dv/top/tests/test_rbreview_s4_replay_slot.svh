@@ -104,15 +104,15 @@ task automatic test_rbreview_s4_replay_slot();
                    rbreview_traces_at(pair, load_pc), rbreview_traces_at(pair, reload_pc)));
   end
 
-  // irq_defer: low in the first run, high in each replay up to L's
-  // retirement, and low again once L has committed
+  // irq_defer: low in the first run, high in each replay until L's record
+  // is compared, and low from the cycle after L commits
   if (rbreview_defer_find(pair, 1'b1, released[0], restored[0]) != 0) begin
     fail($sformatf("irq_defer high in cycle %0d of the first run",
                    rbreview_defer_find(pair, 1'b1, released[0], restored[0])));
   end
   for (int k = 1; k <= ROLLBACKS; k++) begin
     longint unsigned low;
-    low = rbreview_defer_find(pair, 1'b0, released[k], retired[k] + 1);
+    low = rbreview_defer_find(pair, 1'b0, released[k], retired[k] + RBREVIEW_DEFER_LAG);
     if (low != 0) begin
       fail($sformatf("replay %0d: irq_defer low in cycle %0d, L released in %0d, retired in %0d",
                      k, low, released[k], retired[k]));
@@ -121,8 +121,8 @@ task automatic test_rbreview_s4_replay_slot();
   low_from = retired[ROLLBACKS] + RBREVIEW_DEFER_LAG;
   if (rbreview_defer_at(pair, low_from) !== 1'b0 ||
       rbreview_defer_find(pair, 1'b1, low_from, cycle) != 0) begin
-    fail($sformatf("irq_defer not low from %0d cycles after L retired in cycle %0d",
-                   RBREVIEW_DEFER_LAG, retired[ROLLBACKS]));
+    fail($sformatf("irq_defer not low from cycle %0d, %0d cycles after L retired",
+                   low_from, RBREVIEW_DEFER_LAG));
   end
 
   events.push_back(rbreview_event(EVT_MISMATCH, 8'b100));

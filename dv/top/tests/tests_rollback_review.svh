@@ -12,7 +12,7 @@ localparam logic [63:0]       RBREVIEW_VALUE_FLIP  = 64'h0000_0100_0000_0000;
 localparam logic [63:0]       RBREVIEW_FETCH_FLIP  = 64'h40;
 localparam int unsigned       RBREVIEW_FAULT_TRIES = 8;
 localparam int unsigned       RBREVIEW_RESTORE_MAX = 5_000;
-localparam int unsigned       RBREVIEW_DEFER_LAG   = 8;
+localparam int unsigned       RBREVIEW_DEFER_LAG   = 4;
 // verilog_format: on
 
 // ============================================================================
