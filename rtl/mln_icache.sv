@@ -443,7 +443,30 @@ module mln_icache
     if (plru_upd_q.valid && plru_upd_q.set == pipe_f2_set) pipe_f2_plru_next = plru_upd_q.bits;
   end
 
-  assign scrub_f3_valid = valid_q[scrub_f3_set] & ~upd_ways(valid_upd_q, scrub_f3_set);
+  // The scrub check reads the valid bits of its set in F2 and registers them
+  // as they will be in F3, with this cycle's updates and the pipe update that
+  // waits in F3. This keeps the 128-set mux off the path into the clear.
+  logic [CACHE_WAYS-1:0] scrub_f2_valid_next;
+  logic [CACHE_WAYS-1:0] scrub_f3_valid_q;
+
+  always_comb begin
+    logic [CACHE_WAYS-1:0] set_ways;
+    set_ways = '0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      set_ways |= upd_ways(fill_valid_upd[s], scrub_f2_set);
+    end
+    scrub_f2_valid_next = (valid_q[scrub_f2_set] & ~upd_ways(valid_upd_q, scrub_f2_set) &
+                           ~upd_ways(scrub_valid_upd, scrub_f2_set)) | set_ways;
+    if (ctrl_icache_clear_i) scrub_f2_valid_next = '0;
+    scrub_f2_valid_next &= ~upd_ways(valid_upd_next, scrub_f2_set);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scrub_f3_valid_q <= '0;
+    else scrub_f3_valid_q <= scrub_f2_valid_next;
+  end
+
+  assign scrub_f3_valid = scrub_f3_valid_q;
 
   // ==========================================================================
   // Next-line probe

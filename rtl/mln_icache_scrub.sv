@@ -181,6 +181,25 @@ module mln_icache_scrub
   end
 
   // ==========================================================================
+  // F4 finding register
+  // ==========================================================================
+
+  // The finding is registered before it enters the event queue, so the slot
+  // compare of F3 and the queue's write select are not timed in one cycle.
+  // The valid bits are still cleared from F3.
+  mln_icache_finding_t f4_finding_q;
+  logic                f4_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) f4_valid_q <= 1'b0;
+    else f4_valid_q <= finding_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (finding_valid) f4_finding_q <= finding;
+  end
+
+  // ==========================================================================
   // Event queue
   // ==========================================================================
 
@@ -201,11 +220,11 @@ module mln_icache_scrub
   logic                                 push;
 
   assign queued     = (count_q != '0);
-  assign head       = queued ? queue_q[0] : finding;
-  assign head_valid = queued || finding_valid;
+  assign head       = queued ? queue_q[0] : f4_finding_q;
+  assign head_valid = queued || f4_valid_q;
   assign head_rest  = head.ways & ~(CACHE_WAYS'(1'b1) << head_way);
   assign head_done  = head.tag || (head_rest == '0);
-  assign push       = finding_valid && (queued || !head_done);
+  assign push       = f4_valid_q && (queued || !head_done);
   assign count_kept = (queued && head_done) ? count_q - 1'b1 : count_q;
 
   always_comb begin
@@ -250,7 +269,7 @@ module mln_icache_scrub
       queue_next[0].ways = head_rest;
     end
     if (push && count_kept < FIND_CNT_W'(FIND_DEPTH)) begin
-      queue_next[count_kept] = finding;
+      queue_next[count_kept] = f4_finding_q;
       if (!queued) queue_next[count_kept].ways = head_rest;
       count_next = count_kept + 1'b1;
     end
@@ -271,7 +290,7 @@ module mln_icache_scrub
   logic [FIND_CNT_W:0] claimed;
 
   assign claimed = (FIND_CNT_W + 1)'(count_q) + (FIND_CNT_W + 1)'(held_read_i) +
-      (FIND_CNT_W + 1)'(f2_valid_q) + (FIND_CNT_W + 1)'(f3_valid_q);
+      (FIND_CNT_W + 1)'(f2_valid_q) + (FIND_CNT_W + 1)'(f3_valid_q) + (FIND_CNT_W + 1)'(f4_valid_q);
 
   assign ready_o = claimed < (FIND_CNT_W + 1)'(FIND_DEPTH);
   assign overflow_o = push && (count_kept == FIND_CNT_W'(FIND_DEPTH));

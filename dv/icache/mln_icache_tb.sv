@@ -1908,7 +1908,7 @@ module mln_icache_tb;
   task automatic wait_idle(input int limit = 20000);
     int waited = 0;
     int quiet = 0;
-    while (quiet < 4) begin
+    while (quiet < 5) begin
       @(negedge clk);
       quiet = model_idle() ? quiet + 1 : 0;
       waited++;

@@ -315,7 +315,7 @@ module tb_icache_smoke;
     scrub_manual.row    = row;
     do @(posedge clk); while (!(scrub_req.valid && scrub_ack));
     scrub_manual.valid = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (5) @(posedge clk);
   endtask
 
   // ==========================================================================
