@@ -941,7 +941,7 @@ after an acknowledge.
 
 When row 255 is acknowledged in cycle a, the golden scan waits until the cache
 can raise no further scrub event. The first golden target is requested in the
-cycle after the first cycle, from a+4 on, in which the cache raises no scrub
+cycle after the first cycle, from a+5 on, in which the cache raises no scrub
 event. The golden file takes one target per cycle while it acknowledges, and
 a target is requested until it is acknowledged.
 
@@ -960,7 +960,7 @@ for the cache's last events before the golden scan.
 Build           Sweep time (cycles)          Pipeline depth
 ==============  ===========================  ====================
 Scrubber build  256 x (N + 1)                0
-Full build      256 x (N + 1) + 81 + 4       4
+Full build      256 x (N + 1) + 81 + 5       5
 ==============  ===========================  ====================
 
 These times are upper bounds, reached when every row waits for its forced
@@ -1001,8 +1001,8 @@ Cache and golden findings share event source 4. The scrubber forwards each
 finding in the cycle in which it arrives, without a buffer, and the two kinds
 never arrive in the same cycle. The golden scan starts only after the cache
 has raised every finding of the sweep's rows. The golden file must raise the
-finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+3,
-because the first row of the next sweep can raise its first event in g+4.
+finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+4,
+because the first row of the next sweep can raise its first event in g+5.
 
 9.3  Pause, clear and reset
 ---------------------------

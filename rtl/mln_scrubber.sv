@@ -40,11 +40,11 @@ module mln_scrubber
   localparam logic [ROW_IDX_W-1:0]        ROW_LAST    = ROW_IDX_W'(CACHE_ROWS - 1);
   localparam logic [RESTORE_TARGET_W-1:0] TARGET_LAST = RESTORE_TARGET_W'(GOLDEN_WORDS - 1);
 
-  // A cache read acknowledged in cycle a shows its first event in a+4 at the
-  // latest, when the read is held behind a fill row. An idle event input in
-  // that cycle means the cache has nothing more to report.
+  // A cache read acknowledged in cycle a shows its first event in a+5 at the
+  // latest, when the read is held behind a fill row. An idle event input from
+  // that cycle on means the cache has nothing more to report.
   localparam int unsigned                 DRAIN_W      = 3;
-  localparam logic [DRAIN_W-1:0]          DRAIN_CYCLES = DRAIN_W'(4);
+  localparam logic [DRAIN_W-1:0]          DRAIN_CYCLES = DRAIN_W'(5);
 
   // ==========================================================================
   // Declarations

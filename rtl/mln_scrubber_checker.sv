@@ -25,8 +25,8 @@ module mln_scrubber_checker
 );
 
   localparam int unsigned COUNT_W       = 32;
-  localparam int unsigned DRAIN_CYCLES  = 4;
-  localparam int unsigned GOLDEN_DELAY  = 3;
+  localparam int unsigned DRAIN_CYCLES  = 5;
+  localparam int unsigned GOLDEN_DELAY  = 4;
   localparam int unsigned GOLDEN_CYCLES = GOLDEN_EN ? GOLDEN_WORDS + DRAIN_CYCLES : 0;
 
   // ==========================================================================

@@ -26,7 +26,7 @@ module mln_scrubber_bench
   localparam int ROW_LAST           = CACHE_ROWS - 1;
   localparam int TARGET_LAST        = GOLDEN_WORDS - 1;
   localparam int GOLDEN_INIT_CYCLES = 64;
-  localparam int EXTRA_CYCLES       = GOLDEN_EN ? GOLDEN_WORDS + 4 : 0;
+  localparam int EXTRA_CYCLES       = GOLDEN_EN ? GOLDEN_WORDS + 5 : 0;
 
   localparam int PHASE_ROWS   = 0;
   localparam int PHASE_DRAIN  = 1;
@@ -278,7 +278,7 @@ module mln_scrubber_bench
         end
       end
       PHASE_DRAIN: begin
-        if (now - drain_since >= 4 && !cache_event_q.valid) phase = PHASE_GOLDEN;
+        if (now - drain_since >= 5 && !cache_event_q.valid) phase = PHASE_GOLDEN;
       end
       default: begin
         if (golden_ack) begin
@@ -306,7 +306,7 @@ module mln_scrubber_bench
       held = row_req.forced && urgent_q;
       forced_reads += int'(row_req.forced);
       held_reads += int'(held);
-      read_row(row_req.row, now + (held ? 4 : 3));
+      read_row(row_req.row, now + (held ? 5 : 4));
     end
     if (golden_ack) read_target(golden_req.target, now + golden_delay_i);
 

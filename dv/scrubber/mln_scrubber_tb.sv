@@ -175,7 +175,7 @@ module mln_scrubber_tb;
 
   task automatic test_interval(int value, int busy, int sweeps);
     interval = 16'(value);
-    knobs(busy, 30, 30, 3, 15, 3);
+    knobs(busy, 30, 30, 3, 15, 4);
     block_reset(3);
     plant_random();
     run_sweeps(sweeps);
@@ -211,7 +211,7 @@ module mln_scrubber_tb;
       $display("busy port, interval %0d: full sweep %0d cycles, rows sweep %0d cycles",
                values[i], u_full.last_sweep, u_rows.last_sweep);
       expect_that($sformatf("full sweep %0d cycles", u_full.last_sweep),
-                  u_full.last_sweep == CACHE_ROWS * (values[i] + 1) + GOLDEN_WORDS + 4);
+                  u_full.last_sweep == CACHE_ROWS * (values[i] + 1) + GOLDEN_WORDS + 5);
       expect_that($sformatf("rows sweep %0d cycles", u_rows.last_sweep),
                   u_rows.last_sweep == CACHE_ROWS * (values[i] + 1));
     end
@@ -222,7 +222,7 @@ module mln_scrubber_tb;
     int rows[9]    = '{0, 1, 2, 250, 251, 252, 253, 254, 255};
     int targets[6] = '{0, 1, 2, 78, 79, 80};
     interval = 16'd1;
-    knobs(100, 50, 50, 10, 10, 3);
+    knobs(100, 50, 50, 10, 10, 4);
     block_reset(3);
     for (int sweep = 0; sweep < 3; sweep++) begin
       foreach (rows[i]) begin
@@ -260,7 +260,7 @@ module mln_scrubber_tb;
 
   task automatic test_pause();
     interval = 16'd2;
-    knobs(80, 30, 30, 10, 10, 3);
+    knobs(80, 30, 30, 10, 10, 4);
     block_reset(3);
     plant_random();
     repeat (3) begin
@@ -302,7 +302,7 @@ module mln_scrubber_tb;
       int choice;
       interval = 16'(values[$urandom_range(5)]);
       knobs(int'($urandom_range(0, 100)), int'($urandom_range(0, 100)), int'($urandom_range(0, 60)),
-            int'($urandom_range(0, 10)), int'($urandom_range(0, 30)), int'($urandom_range(1, 3)));
+            int'($urandom_range(0, 10)), int'($urandom_range(0, 30)), int'($urandom_range(1, 4)));
       choice = int'($urandom_range(3));
       if (choice == 0) block_reset(int'($urandom_range(1, 3)));
       else pulse_clear();
