@@ -762,19 +762,113 @@ not counting the cycles spent waiting for AXI responses (section 14).
 6.6  Golden file
 ----------------
 
-*(rollback build, not in this build)* The golden state is x1 to x31, f0 to
-f31, the 16 CSR slots, the next PC and the retire count, 81 words in all. Each
-is a (72,64) SECDED codeword. It is written only by committed records: a
-register write to its word, a CSR write to its slot, the final record's
-``next_pc`` to the PC word, and one count per committed instruction.
+*(rollback build)* The golden state is x1 to x31, f0 to f31, the 16 CSR
+slots, the next PC and the retire count, 81 words in all. Each word is a
+(72,64) SECDED codeword. It is written only by committed records: a register
+write to its word, a CSR write to its slot, the final record's ``next_pc`` to
+the PC word, and one count per committed instruction. A write to x0 is
+ignored.
 
 After each block reset and each pair reset all 81 words are written with
-defined values and valid check bits: the reset vector in the PC word, and zero
-in each register, CSR slot and the retire count. The reset vector is a
-constant of the rollback build equal to the cores' own. The register words sit
-in a register file with one write port. Initialisation takes at least 64
-cycles, and the pair stays in RESET until it is finished. A rollback soon
-after a reset therefore restores the reset state.
+defined values and valid check bits: the pair's reset vector
+(``boot_addr_i[p]``) in the PC word, and zero in each register, CSR slot and
+the retire count. The register words sit in a register file with one write
+port, at the row equal to their restore target, so initialisation takes 64
+cycles. The pair stays in RESET until it is finished. A rollback soon after a
+reset therefore restores the reset state.
+
+6.6.1  Timing
+~~~~~~~~~~~~~
+
+The golden file registers each record from the commit queue and encodes and
+writes its words in the next cycle. The table below gives the timing of the
+golden file's own ports. Cycle c is the cycle of a record on the commit port,
+r the first cycle with the restore level high, a the cycle of a scrub
+acknowledge and p the cycle of an initialisation pulse.
+
+==================================  ==============================================================
+Event                               Timing
+==================================  ==============================================================
+words of a record written           at the end of c+1, seen by a read from c+2
+first restore word                  r+2 when nothing is in flight, r+4 at the latest
+restore words                       one per cycle, targets 0 to 80, ``last`` on target 80
+scrub read                          a
+scrub event and write-back          a+2
+unusable flag set                   a+3
+initialisation after a pulse        ``golden_ctrl_init_done_o`` low from p+1 to p+64
+initialisation after a block reset  ``golden_ctrl_init_done_o`` low in the first 64 cycles
+==================================  ==============================================================
+
+The first word waits until the record in the write stage, a fold of the
+retire count and every scrub read have finished. A fold or a scrub write-back
+that is under way when the level rises delays the first word to r+4.
+
+6.6.2  Retire count
+~~~~~~~~~~~~~~~~~~~
+
+The retire count is held as a (72,64) base word and a 4-bit delta with a code
+of its own, and its value is the sum of the two. Each committed instruction
+adds one to the delta. When the delta reaches 4, a fold corrects the base,
+adds the delta and encodes the sum, in one pipeline stage each, and the delta
+restarts at the count of that cycle. A fold takes three cycles, and the delta
+stays at 6 or below because the fold does not start while the restore level
+is high. The restore sends base plus delta in full as target 80.
+
+The delta codeword holds the delta in bits [3:0] and check bits in [7:4]. The
+table below gives the column of each data bit. Check bit k is the XOR of the
+data bits whose column has bit k set, and check bit k has column 1 << k.
+
+========  ======
+Data bit  Column
+========  ======
+0         0b0111
+1         0b1011
+2         0b1101
+3         0b1110
+========  ======
+
+Every odd-weight syndrome of the delta is a single error, and a nonzero
+even-weight syndrome is a double error. A single-bit error in the delta is
+corrected without a report by the next count, and one in the base by the next
+fold. A count or a fold that reads a double error writes its result with check
+bits 0 and 1 inverted, so the word still decodes as a double error. For target
+80 the error report and the scrub event carry the base syndrome, or the delta
+syndrome in bits [3:0] when the base syndrome is zero, and a double error in
+either word makes target 80 uncorrectable.
+
+6.6.3  Restore stream
+~~~~~~~~~~~~~~~~~~~~~
+
+While ``ctrl_golden_restore_i`` is high the golden file sends targets 0 to 80
+on consecutive cycles. Each word is corrected through a SECDED decoder. A word
+with a single-bit error is sent corrected, and ``golden_ctrl_error_o`` reports
+its target and syndrome in the same cycle with ``uncorrectable`` clear. A word
+with a double-bit error is not sent. It is reported with ``uncorrectable``
+set, and no later word and no ``last`` follows. The words and reports come
+from flops, and their valid and ``last`` flags are qualified by the level in
+the same cycle, so nothing is sent once the level is low. A stream cut by the
+level starts again from target 0 at the next rise. After target 80 or a
+double error nothing more is sent until the level has dropped and risen
+again.
+
+6.6.4  Scrub port
+~~~~~~~~~~~~~~~~~
+
+A scrub request is acknowledged in its own cycle when the restore level is
+low, no initialisation runs and no initialisation pulse is present. The golden
+file takes one request per cycle and raises at most one event per cycle. A
+word with a single-bit error raises ``EVT_GOLDEN_SINGLE`` and is written back
+corrected. A double-bit error raises ``EVT_GOLDEN_DOUBLE`` and sets the
+unusable flag until the next initialisation. The event carries the syndrome
+and the target in its set field, with all other fields zero.
+
+The write-back of a word is cancelled when a committed record writes that word
+in cycles a to a+2, which is a record presented on the commit port from a-1
+to a+1. For target 80 every count and every fold counts as such a write. A
+write-back to a register word is also dropped when a record writes the
+register file in cycle a+2, because commits keep the write port. In both cases
+the event is still raised. Records that arrive during an initialisation are
+ignored, and scrub requests are not acknowledged.
 
 7  Fill Arbitration and Token Buckets
 =====================================
@@ -1144,7 +1238,7 @@ Offset  Name                Access  Fields                                      
 0x020   ``ARB_WEIGHT``      RW      [4p+2:4p] weight of pair p, 1 to 4                  0x00001111
 0x024   ``BUCKET``          RW      [3:0] depth D, 1 to 15, [31:16] refill period P,    0x01000008
                                     1 to 65535
-0x028   ``RETRY_WINDOW``    RW      [15:0] K                                            0x00000040
+0x028   ``RETRY_WINDOW``    RW      [15:0] K, 0 to 65535                                0x00000040
 0x02C   ``SCRUB_INTERVAL``  RW      [15:0] N, 1 to 65535                                0x00000040
 ======  ==================  ======  ==================================================  ===============
 
@@ -1169,7 +1263,7 @@ Offset  Name                Access  Fields                                      
 ======  ==================  ======  ==========================================================  ======
 0x00    ``PAIR_CTRL``       RW      [0] RESET, write 1 to start a pair reset, reads 0,          0
                                     [1] HOLD, [2] CLR_COUNTERS, write 1 to clear the pair's
-                                    counters and lost count, reads 0
+                                    event counters, lost count and recovery counts, reads 0
 0x04    ``PAIR_STATUS``     RO      [2:0] state, [5:4] retry count, [8] demoted, [15:12]        (1)
                                     tokens, [16] golden unusable, [17] irq_error,
                                     [18] irq_fatal
@@ -1179,13 +1273,26 @@ Offset  Name                Access  Fields                                      
 0x10    ``RECORD_W1``       RO      head record address [31:0]                                  0
 0x14    ``RECORD_W2``       RO      [7:0] head record address [39:32]                           0
 0x18    ``RECORD_POP``      WO      write any value to remove the head record                   0
+0x1C    ``RECOVERY``        RO      [7:0] rollbacks started, [15:8] restores completed,         0
+                                    [31:16] scrubber sweeps completed
 0x20    ``COUNTER_k``       RO      at 0x20 + 4k for k = 0 to 7: [15:0] counter of event        0
                                     type 2k, [31:16] counter of type 2k + 1
 ======  ==================  ======  ==========================================================  ======
 
 (1) Just after a block reset ``PAIR_STATUS`` reads 0x00008000 (state RESET,
-eight tokens). Offset 0x1C and everything from 0x200 up are unmapped, as are
-0x008, 0x00C and 0x030 to 0x0FC. A pop of an empty queue has no effect.
+eight tokens). Everything from 0x200 up is unmapped, as are 0x008, 0x00C and
+0x030 to 0x0FC. A pop of an empty queue has no effect.
+
+``RECOVERY`` counts the recoveries of the pair. A rollback is counted when the
+pair enters RESTORE, and a restore when the pair leaves RESTORE for RUN, so a
+restore that ends in HELD is not counted. A sweep is counted when the
+scrubber completes a sweep (section 9). Each field saturates at its largest
+value (255, 255 and 65535). A count made in cycle e is visible in the register
+from cycle e+1. ``PAIR_CTRL.CLR_COUNTERS`` clears the three fields, and a
+rollback, restore or sweep in the cycle in which the clear acts is counted
+after it. A pair reset leaves the fields unchanged. The rollback and restore
+counts stay zero without the rollback build, and the sweep count stays zero
+without the scrubber build.
 
 12  Resets
 ==========
@@ -1339,6 +1446,11 @@ sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end 
                                        pipeline depth              port busy, fills in flight and N = 1        (scrubber build)
 clock                                  575 MHz, slow corner        no negative slack after routing             ``make synth``, ``make pnr``
 =====================================  ==========================  ==========================================  ============================
+
+For the restart target, a read of the pair is outstanding from the first
+cycle of its ARVALID to the cycle before its last R beat, and a write from the
+first cycle of its AWVALID to the cycle before its B response. A DRAIN cycle
+in which the pair has any such read or write is left out of the figure.
 
 In the storm, every fill read of pair 0 is answered with SLVERR on its first
 beat, and pairs 1 to 3 run a loop larger than the cache. The test plan gives
