@@ -160,3 +160,26 @@ P8    A bucket of depth 8 has three tokens spent,     low       The bucket keeps
       instead of five. At depth 2 one refill gave a
       token, and the next take did not overdraw.
 ====  ==============================================  ========  ==============================================  ============================================
+
+5  Reviews of Later Changes
+===========================
+
+Changes made after the built units were reviewed are listed here as draft
+rows, each to be checked by a reviewer who had no part in it. The table below
+gives the failing case that led to each change, the change and its tests.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+L1    The four pairs leave the block reset together   high      A pair is proven by its first fill that ends    ``arbiter_proven``, ``arbiter_random``,
+      in the pair 0 storm, and all eight fill slots             with every beat OKAY, and loses the proof at    ``arbiter.sby`` (induction),
+      request within three cycles, before pair 0                the block reset and at its pair clear. While    ``axi_master_traffic``,
+      has seen an error. Eight fills of four beats              some pair is proven, an unproven pair is        ``top_r6_storm``, ``top_target_storm``
+      share one R channel behind a 20-cycle read                granted only with no read in flight. It is      (both known issues)
+      latency, and the last victim fill ends after              then not waiting, and the four-grant bound
+      up to 53 cycles against 48.                               covers only waiting pairs (sections 7.1 and
+                                                                7.3). The rule holds pair 0 to one read after
+                                                                each software reset. It cannot act in the
+                                                                cold-start burst, where no pair is proven yet,
+                                                                and the burst still takes up to 53 cycles.
+====  ==============================================  ========  ==============================================  ============================================

@@ -794,13 +794,14 @@ Between pairs, grants are weighted round-robin. Pair p has a weight of 1 to 4
 while it requests. After the block reset the round-robin order starts at
 pair 0. A pair that is not in RUN gets no grant and is not counted as waiting.
 
-Every requesting pair that is in RUN and not demoted is granted within four
-grants, its own included. The arbiter keeps a wait count per pair, the number
-of grants to other pairs since it started waiting. A waiting pair that is not
-demoted has a slack of 3 minus its wait count. The weighted choice stands only
-when, for k = 0, 1 and 2, at most k of the other waiting pairs have a slack of
-k or less. Otherwise the pair with the least slack is granted, ties broken in
-round-robin order.
+A pair is waiting while it is in RUN, requests a read, is not demoted (section
+7.2) and is not held as an unproven pair (section 7.3). Every waiting pair is
+granted within four grants, its own included. The arbiter keeps a wait count
+per pair, the number of grants to other pairs since it started waiting, and
+restarts it whenever the pair stops waiting. A waiting pair has a slack of 3
+minus its wait count. The weighted choice stands only when, for k = 0, 1 and
+2, at most k of the other waiting pairs have a slack of k or less. Otherwise
+the pair with the least slack is granted, ties broken in round-robin order.
 
 When other pairs request, the four-grant bound takes precedence over the
 weights. A pair with a weight of 4 gets at most two consecutive grants while
@@ -850,6 +851,22 @@ bucket of depth 8 with three tokens spent shows no token when D is lowered to
 2, and five tokens when D is raised back to 8.
 
 ``PAIR_STATUS`` shows the tokens and the demotion of each pair.
+
+7.3  Unproven pairs
+-------------------
+
+A pair is proven once one of its fills has ended with every beat OKAY. The
+block reset and the pair clear leave a pair unproven, and device loads do not
+prove it. While at least one pair is proven, a pair that is not is granted
+only when it has no read in flight, counted from grant to last beat. Such a
+pair is held while it has a read in flight and is then not waiting in the
+sense of section 7.1. A pair that comes out of its pair reset into an error
+storm therefore keeps at most one read on the R channel, while the pairs that
+run cleanly keep theirs.
+
+After the block reset no pair is proven, so the limit does not act until the
+first fill of any pair has ended clean. The limit and the demotion of section
+7.2 act together. A demoted pair is held to one read in flight in any case.
 
 8  AXI4 Master Behaviour
 ========================
@@ -1140,7 +1157,8 @@ A pair reset is a synchronous clear of one pair's control state, applied only
 after the pair has been fenced and its traffic drained. It clears the cache
 valid bits, replacement state and fill slots, the store buffer, the
 comparator and its delay lines, the commit queue, the replay slot, the retry
-count, and the pair's token bucket (to full), wait count and demotion. It
+count, and the pair's token bucket (to full), wait count and demotion. The
+pair is unproven again after it (section 7.3). It
 does not touch the shared units, the registers, the record queue, the counters
 or another pair. Its sources are the software pair reset and the mismatch
 sequence of the base build. It is applied only on the step from DRAIN to
@@ -1264,8 +1282,8 @@ error storm                                                        to 3 over a f
 victim fill latency in the storm       every fill within 48        first cycle of the pair's read request      ``top_target_storm``,
                                        cycles                      (``pair_arb_rd_req``) to the cycle after    ``top_r6_storm``
                                                                    its last R beat
-grant bound                            four fills                  grants to others while a pair in RUN and    ``arbiter_r7``,
-                                                                   not demoted waits, at most three            ``arbiter_random``,
+grant bound                            four fills                  grants to others while a pair waits         ``arbiter_r7``,
+                                                                   (section 7.1), at most three                ``arbiter_random``,
                                                                                                                ``arbiter.sby``
 sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      ``top_scrub_sweep_busy``
                                        pipeline depth              port busy, fills in flight and N = 1        (scrubber build)

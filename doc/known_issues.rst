@@ -41,14 +41,15 @@ the run on them. The table gives each failing test and the reason seen in it.
 =============================  ==============================================================
 Test                           Reason
 =============================  ==============================================================
-``top_r6_storm``               Victim fills of the cold-start burst take up to 50 cycles
-                               against 48. All eight fill slots request before pair 0 has
-                               seen an error, so pair 0 is not yet demoted. Fills after
-                               pair 0's first error response take at most 42 cycles.
-``top_target_storm``           Victim fills of the cold-start burst take 50 to 53 cycles
-                               against 48, and 53 also in the same run without errors.
-                               Fills after pair 0's first error response take at most 43
-                               cycles. Throughput meets its target.
+``top_r6_storm``               Victim fills of the cold-start burst take up to 53 cycles
+                               against 48 over four seeds. All eight fill slots request
+                               before any pair has proven itself or pair 0 has seen an
+                               error, so no arbitration rule can single out pair 0. Fills
+                               after pair 0's first error response take at most 44 cycles.
+``top_target_storm``           Victim fills of the cold-start burst take up to 53 cycles
+                               against 48 over four seeds, also in the run without errors.
+                               Fills after pair 0's first error response take at most 45
+                               cycles. Throughput meets its target (99.4% or more).
 =============================  ==============================================================
 
 3  Missed targets
@@ -60,14 +61,19 @@ misses, with the best figure and the make target that measured it.
 =======================================  ===========  ========================================  =========================
 Target                                   Requirement  Best figure                               Measured by
 =======================================  ===========  ========================================  =========================
-Victim fill latency in the pair 0 storm  48 cycles    53 cycles at cold start, 43 cycles once   ``make test``
-                                                      pair 0 has seen an error                  (``top_target_storm``)
+Victim fill latency in the pair 0 storm  48 cycles    49 to 53 cycles at cold start, 45 cycles  ``make test``
+                                                      once pair 0 has seen an error             (``top_target_storm``)
 =======================================  ===========  ========================================  =========================
 
 The cold-start figure is set by eight line fills of four beats that share one
-read channel with a 20-cycle latency. The demotion of pair 0 at its first token
-and the one-cycle path from request to AR are in place, but neither can act
-before pair 0's first error response, so the miss stays listed.
+R channel with a 20-cycle latency. The 32 beats end at least 52 cycles after
+the first demand request, so a victim fill that ends last misses the target.
+Pair 0 can be told apart only by its first error response, which arrives
+after every fill of the burst has been issued. The demotion of pair 0 at its
+first token and the hold of unproven pairs (section 7.3 of the specification)
+act only after that point. Holding a second read of every pair until it has
+proven itself was tried and made the burst worse (64 cycles), because the
+victims' prefetches then wait for their own demand fills.
 
 4  Weaknesses found by review
 =============================

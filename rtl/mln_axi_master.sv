@@ -12,6 +12,7 @@ module mln_axi_master
   input  mln_rd_issue_t                 arb_axi_rd_i,
   output logic                          axi_arb_ar_free_o,
   output logic          [NUM_PAIRS-1:0] axi_arb_rd_done_o,
+  output logic          [NUM_PAIRS-1:0] axi_arb_fill_clean_o,
   output mln_rd_rsp_t   [NUM_PAIRS-1:0] axi_pair_rd_rsp_o,
 
   // Stores from the pairs
@@ -142,6 +143,43 @@ module mln_axi_master
     assign axi_pair_rd_rsp_o[p].resp  = axi_r_i.resp;
     assign axi_pair_rd_rsp_o[p].last  = axi_r_i.last;
     assign axi_arb_rd_done_o[p]       = axi_pair_rd_rsp_o[p].valid && axi_r_i.last;
+  end
+
+  // ==========================================================================
+  // Clean fills
+  // ==========================================================================
+
+  // An error beat is kept per fill ID until the last beat of its burst, so
+  // the arbiter hears of a fill that ended with every beat OKAY.
+  logic [NUM_PAIRS-1:0][FILL_SLOTS-1:0] fill_error_q;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_fill_clean
+    logic                  fill_beat;
+    logic                  beat_error;
+    logic [FILL_SLOTS-1:0] slot_beat;
+    logic [FILL_SLOTS-1:0] fill_error_d;
+
+    assign fill_beat  = axi_pair_rd_rsp_o[p].valid &&
+                        (axi_pair_rd_rsp_o[p].kind != AXI_KIND_W'(RD_KIND_DEV));
+    assign beat_error = axi_r_i.resp != AXI_RESP_OKAY;
+
+    for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot
+      localparam logic [AXI_KIND_W-1:0] SLOT_KIND = AXI_KIND_W'(s);
+
+      assign slot_beat[s]    = fill_beat && (axi_pair_rd_rsp_o[p].kind == SLOT_KIND);
+      assign fill_error_d[s] = (fill_error_q[p][s] || beat_error) && !axi_r_i.last;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          fill_error_q[p][s] <= 1'b0;
+        end else if (slot_beat[s]) begin
+          fill_error_q[p][s] <= fill_error_d[s];
+        end
+      end
+    end
+
+    assign axi_arb_fill_clean_o[p] = fill_beat && axi_r_i.last && !beat_error &&
+                                     ((slot_beat & fill_error_q[p]) == '0);
   end
 
   // ==========================================================================

@@ -79,6 +79,7 @@ module mln_dcls_top
   mln_rd_issue_t                                  arb_axi_rd;
   logic                                           axi_arb_ar_free;
   logic             [NUM_PAIRS-1:0]               axi_arb_rd_done;
+  logic             [NUM_PAIRS-1:0]               axi_arb_fill_clean;
   mln_rd_rsp_t      [NUM_PAIRS-1:0]               axi_pair_rd_rsp;
 
   logic             [NUM_PAIRS-1:0][1:0]          pair_arb_token_take;
@@ -137,6 +138,7 @@ module mln_dcls_top
     .arb_axi_rd_o          (arb_axi_rd),
     .axi_arb_ar_free_i     (axi_arb_ar_free),
     .axi_arb_rd_done_i     (axi_arb_rd_done),
+    .axi_arb_fill_clean_i  (axi_arb_fill_clean),
     .pair_arb_token_take_i (pair_arb_token_take),
     .arb_pair_overdraw_o   (arb_pair_overdraw),
     .arb_regs_demoted_o    (arb_regs_demoted),
@@ -153,6 +155,7 @@ module mln_dcls_top
     .arb_axi_rd_i        (arb_axi_rd),
     .axi_arb_ar_free_o   (axi_arb_ar_free),
     .axi_arb_rd_done_o   (axi_arb_rd_done),
+    .axi_arb_fill_clean_o(axi_arb_fill_clean),
     .axi_pair_rd_rsp_o   (axi_pair_rd_rsp),
     .pair_axi_wr_req_i   (pair_axi_wr_req),
     .axi_pair_wr_ready_o (axi_pair_wr_ready),

@@ -25,6 +25,7 @@ module mln_fill_arbiter
   output mln_rd_issue_t                 arb_axi_rd_o,
   input  logic                          axi_arb_ar_free_i,
   input  logic          [NUM_PAIRS-1:0] axi_arb_rd_done_i,
+  input  logic          [NUM_PAIRS-1:0] axi_arb_fill_clean_i,
 
   // Token buckets
   input  logic [NUM_PAIRS-1:0][1:0] pair_arb_token_take_i,
@@ -206,6 +207,37 @@ module mln_fill_arbiter
   end
 
   // ==========================================================================
+  // Proven pairs
+  // ==========================================================================
+
+  // A pair is proven by its first fill without an error beat after a block
+  // or pair reset. While some pair is proven, a pair that is not is held to
+  // one read in flight, so a pair coming out of reset into an error storm
+  // cannot fill the R channel ahead of healthy pairs. At block reset no
+  // pair is proven and none is held.
+  logic [NUM_PAIRS-1:0] proven_q;
+  logic                 any_proven;
+  logic [NUM_PAIRS-1:0] held;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_proven
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        proven_q[p] <= 1'b0;
+      end else if (pair_arb_clear_i[p]) begin
+        proven_q[p] <= 1'b0;
+      end else if (axi_arb_fill_clean_i[p]) begin
+        proven_q[p] <= 1'b1;
+      end
+    end
+  end
+
+  assign any_proven = proven_q != '0;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_held
+    assign held[p] = any_proven && !proven_q[p] && (flight_q[p] != '0);
+  end
+
+  // ==========================================================================
   // Candidates
   // ==========================================================================
 
@@ -215,7 +247,7 @@ module mln_fill_arbiter
   logic                 any_demoted;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_candidate
-    assign normal_request[p]  = pair_request[p] && !demoted[p];
+    assign normal_request[p]  = pair_request[p] && !demoted[p] && !held[p];
     assign demoted_request[p] = pair_request[p] && demoted[p] && (flight_q[p] == '0);
   end
 

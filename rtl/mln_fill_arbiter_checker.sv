@@ -14,7 +14,9 @@ module mln_fill_arbiter_checker
   input logic          [NUM_PAIRS-1:0][RD_SRC_N-1:0] arb_pair_grant_o,
   input mln_rd_issue_t                               arb_axi_rd_o,
   input logic                                        axi_arb_ar_free_i,
+  input logic          [NUM_PAIRS-1:0]               pair_arb_clear_i,
   input logic          [NUM_PAIRS-1:0]               axi_arb_rd_done_i,
+  input logic          [NUM_PAIRS-1:0]               axi_arb_fill_clean_i,
   input logic          [NUM_PAIRS-1:0]               demoted_i
 );
 
@@ -29,6 +31,27 @@ module mln_fill_arbiter_checker
   logic [NUM_PAIRS-1:0] waiting;
   logic [NUM_PAIRS-1:0] granted;
   logic                 grant_any;
+  logic [NUM_PAIRS-1:0] proven_q;
+  logic [NUM_PAIRS-1:0] unproven_limit;
+  logic [NUM_PAIRS-1:0] held;
+
+  logic [NUM_PAIRS-1:0][MONITOR_W-1:0] others_granted_q;
+  logic [NUM_PAIRS-1:0][MONITOR_W-1:0] flight_q;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_proven
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        proven_q[p] <= 1'b0;
+      end else if (pair_arb_clear_i[p]) begin
+        proven_q[p] <= 1'b0;
+      end else if (axi_arb_fill_clean_i[p]) begin
+        proven_q[p] <= 1'b1;
+      end
+    end
+
+    assign unproven_limit[p] = (proven_q != '0) && !proven_q[p];
+    assign held[p]           = unproven_limit[p] && (flight_q[p] != '0);
+  end
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_observe
     logic [RD_SRC_N-1:0] source_valid;
@@ -38,7 +61,7 @@ module mln_fill_arbiter_checker
     end
 
     assign requesting[p] = pair_arb_run_i[p] && (source_valid != '0);
-    assign waiting[p]    = requesting[p] && !demoted_i[p];
+    assign waiting[p]    = requesting[p] && !demoted_i[p] && !held[p];
     assign granted[p]    = arb_pair_grant_o[p] != '0;
   end
 
@@ -47,9 +70,6 @@ module mln_fill_arbiter_checker
   // ==========================================================================
   // Grants to others while waiting, and reads in flight
   // ==========================================================================
-
-  logic [NUM_PAIRS-1:0][MONITOR_W-1:0] others_granted_q;
-  logic [NUM_PAIRS-1:0][MONITOR_W-1:0] flight_q;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_monitor
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,24 +162,35 @@ module mln_fill_arbiter_checker
       axi_arb_rd_done_i[p] |-> (flight_q[p] != '0))
     else $error("read done for pair %0d with nothing in flight", p);
 
+    a_unproven_one_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (granted[p] && unproven_limit[p]) |-> (flight_q[p] == '0))
+    else $error("unproven pair %0d granted a second read while another pair is proven", p);
+
     c_wait_limit :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
       grant_any && granted[p] && (others_granted_q[p] == WAIT_BOUND));
 
     c_demoted_grant :
     cover property (@(posedge clk_i) disable iff (!rst_ni) granted[p] && demoted_i[p]);
+
+    c_unproven_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      requesting[p] && held[p] && !demoted_i[p]);
   end
 
 endmodule
 
 bind mln_fill_arbiter mln_fill_arbiter_checker u_fill_arbiter_checker (
-  .clk_i            (clk_i),
-  .rst_ni           (rst_ni),
-  .pair_arb_run_i   (pair_arb_run_i),
-  .pair_arb_rd_req_i(pair_arb_rd_req_i),
-  .arb_pair_grant_o (arb_pair_grant_o),
-  .arb_axi_rd_o     (arb_axi_rd_o),
-  .axi_arb_ar_free_i(axi_arb_ar_free_i),
-  .axi_arb_rd_done_i(axi_arb_rd_done_i),
-  .demoted_i        (demoted)
+  .clk_i               (clk_i),
+  .rst_ni              (rst_ni),
+  .pair_arb_run_i      (pair_arb_run_i),
+  .pair_arb_rd_req_i   (pair_arb_rd_req_i),
+  .arb_pair_grant_o    (arb_pair_grant_o),
+  .arb_axi_rd_o        (arb_axi_rd_o),
+  .axi_arb_ar_free_i   (axi_arb_ar_free_i),
+  .pair_arb_clear_i    (pair_arb_clear_i),
+  .axi_arb_rd_done_i   (axi_arb_rd_done_i),
+  .axi_arb_fill_clean_i(axi_arb_fill_clean_i),
+  .demoted_i           (demoted)
 );

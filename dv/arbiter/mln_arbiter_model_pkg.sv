@@ -30,6 +30,7 @@ package mln_arbiter_model_pkg;
     int cls           [PAIRS] [SOURCES];
     bit free;
     bit done          [PAIRS];
+    bit clean         [PAIRS];
     int take          [PAIRS];
 
     // ========================================================================
@@ -40,6 +41,7 @@ package mln_arbiter_model_pkg;
     int burst;
     int waits         [PAIRS];
     int flight        [PAIRS];
+    bit proven        [PAIRS];
     int tokens        [PAIRS];
     int timer         [PAIRS];
     bit overdraw      [PAIRS];
@@ -68,12 +70,14 @@ package mln_arbiter_model_pkg;
       foreach (waits[p]) begin
         waits[p]    = 0;
         flight[p]   = 0;
+        proven[p]   = 0;
         tokens[p]   = depth;
         timer[p]    = 0;
         overdraw[p] = 0;
         run[p]      = 0;
         clear[p]    = 0;
         done[p]     = 0;
+        clean[p]    = 0;
         take[p]     = 0;
         for (int s = 0; s < SOURCES; s++) begin
           valid[p][s] = 0;
@@ -95,8 +99,16 @@ package mln_arbiter_model_pkg;
       return run[p] && (valid[p][0] || valid[p][1] || valid[p][2]);
     endfunction
 
+    // While any pair is proven, an unproven pair keeps one read in flight
+    function bit held(int p);
+      bit any_proven;
+      any_proven = 0;
+      foreach (proven[q]) any_proven |= proven[q];
+      return any_proven && !proven[p] && flight[p] != 0;
+    endfunction
+
     function bit waiting(int p);
-      return requesting(p) && !demoted(p);
+      return requesting(p) && !demoted(p) && !held(p);
     endfunction
 
     function int source_of(int p);
@@ -182,8 +194,10 @@ package mln_arbiter_model_pkg;
         if (!waiting(p) || granted) waits[p] = 0;
         else if (grant_valid && waits[p] < 3) waits[p]++;
 
-        // Reads in flight
+        // Reads in flight and proof of health
         flight[p] += int'(granted) - int'(done[p]);
+        if (clear[p]) proven[p] = 0;
+        else if (clean[p]) proven[p] = 1;
 
         // Bucket
         refill = (tokens[p] < depth) && (timer[p] >= period - 1);

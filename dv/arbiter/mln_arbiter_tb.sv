@@ -47,6 +47,7 @@ module mln_arbiter_tb;
   mln_rd_issue_t                               issue;
   logic                                        ar_free;
   logic          [NUM_PAIRS-1:0]               rd_done;
+  logic          [NUM_PAIRS-1:0]               fill_clean;
   logic          [NUM_PAIRS-1:0][         1:0] take;
   logic          [NUM_PAIRS-1:0]               overdraw;
   logic          [NUM_PAIRS-1:0]               demoted;
@@ -63,6 +64,7 @@ module mln_arbiter_tb;
     .arb_axi_rd_o         (issue),
     .axi_arb_ar_free_i    (ar_free),
     .axi_arb_rd_done_i    (rd_done),
+    .axi_arb_fill_clean_i (fill_clean),
     .pair_arb_token_take_i(take),
     .arb_pair_overdraw_o  (overdraw),
     .arb_regs_demoted_o   (demoted),
@@ -83,6 +85,7 @@ module mln_arbiter_tb;
     int pair;
     int source;
     int first_beat;
+    bit error;
   } mln_read_job_t;
 
   mln_source_state_e source_state[NUM_PAIRS][RD_SRC_N];
@@ -94,6 +97,11 @@ module mln_arbiter_tb;
   // Read latency from grant to first beat: AR one cycle later, then the L2
   int l2_latency;
   int last_beat_cycle[NUM_PAIRS][RD_SRC_N];
+  int grant_cycle[NUM_PAIRS][RD_SRC_N];
+
+  // Reads of these pairs end with an error beat; others fail at random
+  logic [NUM_PAIRS-1:0] failing_pairs;
+  int read_error_percent;
 
   arbiter_model model;
 
@@ -113,6 +121,7 @@ module mln_arbiter_tb;
   int refills_seen;
   int max_others_granted;
   int resets_done;
+  int holds_seen;
   bit trace_on;
   int others_granted[NUM_PAIRS];
 
@@ -136,13 +145,15 @@ module mln_arbiter_tb;
         source_state[p][s]    = SOURCE_IDLE;
         req[p][s]             = '0;
         last_beat_cycle[p][s] = -1;
+        grant_cycle[p][s]     = -1;
       end
     end
   endfunction
 
   // The R channel carries one beat per cycle, reads in AR order
   function automatic void complete_reads();
-    rd_done = '0;
+    rd_done    = '0;
+    fill_clean = '0;
     if (reads.size() != 0) begin
       mln_read_job_t head;
       int            start;
@@ -152,6 +163,7 @@ module mln_arbiter_tb;
       last  = start + beats_per_read[head.source] - 1;
       if (cycle == last) begin
         rd_done[head.pair]                      = 1'b1;
+        fill_clean[head.pair]                   = !head.error && head.source != RD_KIND_DEV;
         last_beat_cycle[head.pair][head.source] = cycle;
         channel_free_at                         = cycle + 1;
         if (!stream_pairs[head.pair]) source_state[head.pair][head.source] = SOURCE_IDLE;
@@ -170,6 +182,7 @@ module mln_arbiter_tb;
       model.run[p]   = run[p];
       model.clear[p] = clear[p];
       model.done[p]  = rd_done[p];
+      model.clean[p] = fill_clean[p];
       model.take[p]  = int'(take[p][0]) + int'(take[p][1]);
       for (int s = 0; s < RD_SRC_N; s++) begin
         model.valid[p][s] = req[p][s].valid;
@@ -205,6 +218,7 @@ module mln_arbiter_tb;
       check("issue size", issue.size === req[model.grant_pair][model.grant_source].size);
     end
     for (int p = 0; p < NUM_PAIRS; p++) begin
+      holds_seen += int'(model.requesting(p) && !model.demoted(p) && model.held(p));
       check($sformatf("pair %0d tokens %0d, expected %0d", p, tokens[p], model.tokens[p]),
             tokens[p] === 4'(model.tokens[p]));
       check($sformatf("pair %0d demoted", p), demoted[p] === (model.tokens[p] < model.depth));
@@ -259,6 +273,8 @@ module mln_arbiter_tb;
       read.pair          = p;
       read.source        = s;
       read.first_beat    = cycle + 1 + l2_latency;
+      read.error         = failing_pairs[p] || ($urandom_range(0, 99) < read_error_percent);
+      grant_cycle[p][s]  = cycle;
       reads.push_back(read);
     end
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -289,7 +305,8 @@ module mln_arbiter_tb;
     run     = '0;
     clear   = '0;
     take    = '0;
-    rd_done = '0;
+    rd_done    = '0;
+    fill_clean = '0;
     reset_sources();
     model.reset();
     repeat (cycles) begin
@@ -326,7 +343,8 @@ module mln_arbiter_tb;
       apply_reset(3);
       @(posedge clk);
       #(DRIVE_DELAY);
-      l2_latency = 20;
+      l2_latency         = 20;
+      read_error_percent = 30;
       for (int n = 0; n < cycles; n++) begin
         ar_free = ($urandom_range(0, 9) < 8);
         for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -370,10 +388,13 @@ module mln_arbiter_tb;
     check("random traffic never overdrew a bucket", overdraw_pulses > 0);
     check("random traffic never refilled a bucket", refills_seen > 0);
     check("reset test made no reset", !with_resets || resets_done > 0);
+    check("random traffic never held an unproven pair", holds_seen > 0);
+    read_error_percent = 0;
     $display(
         "random: %0d grants, %0d overridden, %0d demoted, %0d overdraws, %0d refills, max wait %0d",
         grants_total, grants_overridden, grants_demoted, overdraw_pulses, refills_seen,
         max_others_granted);
+    $display("random: %0d cycles with an unproven pair held", holds_seen);
   endtask
 
   // ==========================================================================
@@ -548,6 +569,82 @@ module mln_arbiter_tb;
   endtask
 
   // ==========================================================================
+  // Test: one read in flight for a pair that has not proven itself
+  // ==========================================================================
+
+  task automatic run_cycles(int count);
+    repeat (count) step();
+  endtask
+
+  // Both fill slots of one pair request together; returns the cycles from
+  // the first grant to the second and whether the second waited for the
+  // first read to end
+  task automatic two_fills(int p, output int gap, output bit waited);
+    request(p, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'(p * 'h1_0000), SIZE_8);
+    request(p, RD_KIND_FILL1, RD_CLASS_PREFETCH, 40'(p * 'h1_0000 + 'h40), SIZE_8);
+    for (int n = 0; n < 60 && source_state[p][RD_KIND_FILL1] == SOURCE_REQUEST; n++) step();
+    while (source_state[p][RD_KIND_FILL0] != SOURCE_IDLE ||
+           source_state[p][RD_KIND_FILL1] != SOURCE_IDLE) begin
+      step();
+    end
+    gap    = grant_cycle[p][RD_KIND_FILL1] - grant_cycle[p][RD_KIND_FILL0];
+    waited = grant_cycle[p][RD_KIND_FILL1] > last_beat_cycle[p][RD_KIND_FILL0];
+  endtask
+
+  task automatic test_proven();
+    int weights[NUM_PAIRS] = '{1, 1, 1, 1};
+    int gap;
+    bit waited;
+    set_config(weights, 8, 256);
+    apply_reset(3);
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    l2_latency = 6;
+    run        = '1;
+    ar_free    = 1'b1;
+
+    // No pair proven yet: both reads go out back to back
+    two_fills(0, gap, waited);
+    check($sformatf("no pair proven: second grant %0d cycles after the first", gap), gap == 1);
+
+    // Pair 0 is proven now; pair 1 fails and stays held
+    failing_pairs = 4'b0010;
+    two_fills(1, gap, waited);
+    check("unproven pair 1 had two reads in flight", waited);
+    two_fills(1, gap, waited);
+    check("pair 1 proven by a read with an error", waited);
+
+    // A clean read proves pair 1
+    failing_pairs = '0;
+    two_fills(1, gap, waited);
+    check("unproven pair 1 had two reads in flight before its clean read", waited);
+    two_fills(1, gap, waited);
+    check($sformatf("proven pair 1: second grant %0d cycles after the first", gap), gap == 1);
+
+    // The pair clear takes the proof away
+    clear[0] = 1'b1;
+    step();
+    two_fills(0, gap, waited);
+    check("pair 0 kept its proof through a pair clear", waited);
+
+    // A held pair is not waiting, so a proven pair is served meanwhile
+    failing_pairs = 4'b0100;
+    reset_sources();
+    request(2, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h2_0000, SIZE_8);
+    request(2, RD_KIND_FILL1, RD_CLASS_DEMAND, 40'h2_0040, SIZE_8);
+    step();
+    request(1, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h1_8000, SIZE_8);
+    request(1, RD_KIND_FILL1, RD_CLASS_DEMAND, 40'h1_8040, SIZE_8);
+    run_cycles(4);
+    check("proven pair 1 not served while pair 2 was held",
+          grant_cycle[1][RD_KIND_FILL0] >= 0 && grant_cycle[1][RD_KIND_FILL1] >= 0);
+    check("held pair 2 granted its second read", grant_cycle[2][RD_KIND_FILL1] < 0);
+    run_cycles(60);
+    failing_pairs = '0;
+    $display("proven: hold of unproven pairs checked");
+  endtask
+
+  // ==========================================================================
   // Test: token refill timing, overdraw and clear
   // ==========================================================================
 
@@ -700,13 +797,17 @@ module mln_arbiter_tb;
     clear              = '0;
     take               = '0;
     rd_done            = '0;
+    fill_clean         = '0;
+    failing_pairs      = '0;
+    read_error_percent = 0;
+    holds_seen         = 0;
     ar_free            = 1'b0;
     l2_latency         = 20;
     rst_n              = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     trace_on = $test$plusargs("trace");
     case (test_name)
-      "all", "random", "reset", "r7", "storm", "refill", "weights": ;
+      "all", "random", "reset", "r7", "storm", "refill", "weights", "proven": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -724,6 +825,7 @@ module mln_arbiter_tb;
     if (test_name == "storm" || test_name == "all") test_storm();
     if (test_name == "refill" || test_name == "all") test_refill();
     if (test_name == "weights" || test_name == "all") test_weights();
+    if (test_name == "proven" || test_name == "all") test_proven();
 
     check($sformatf("a pair waited %0d grants for others, bound 3", max_others_granted),
           max_others_granted <= 3);

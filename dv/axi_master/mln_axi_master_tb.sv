@@ -43,6 +43,7 @@ module mln_axi_master_tb;
   mln_rd_issue_t                 issue;
   logic                          ar_free;
   logic          [NUM_PAIRS-1:0] rd_done;
+  logic          [NUM_PAIRS-1:0] fill_clean;
   mln_rd_rsp_t   [NUM_PAIRS-1:0] rd_rsp;
   mln_wr_req_t   [NUM_PAIRS-1:0] wr_req;
   logic          [NUM_PAIRS-1:0] wr_ready;
@@ -64,6 +65,7 @@ module mln_axi_master_tb;
     .arb_axi_rd_i       (issue),
     .axi_arb_ar_free_o  (ar_free),
     .axi_arb_rd_done_o  (rd_done),
+    .axi_arb_fill_clean_o(fill_clean),
     .axi_pair_rd_rsp_o  (rd_rsp),
     .pair_axi_wr_req_i  (wr_req),
     .axi_pair_wr_ready_o(wr_ready),
@@ -88,6 +90,7 @@ module mln_axi_master_tb;
     logic [AXI_ID_W-1:0] id;
     int                  beats_left;
     int                  ready_at;
+    bit                  error_seen;
   } mln_read_job_t;
 
   typedef struct {
@@ -113,6 +116,8 @@ module mln_axi_master_tb;
   int               reads_done;
   int               interleaved_beats;
   int               last_beat_id;
+  int               clean_fills;
+  int               late_ok_fills;
 
   // Writes
   mln_store_entry_t store_queue         [NUM_PAIRS] [$];
@@ -404,6 +409,7 @@ module mln_axi_master_tb;
       job.id         = ar.id;
       job.beats_left = int'(ar.len) + 1;
       job.ready_at   = cycle + $urandom_range(1, 20);
+      job.error_seen = 1'b0;
       read_jobs.push_back(job);
     end
 
@@ -411,9 +417,17 @@ module mln_axi_master_tb;
     check("RREADY low outside reset", r_ready === 1'b1);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       logic mine;
-      mine = r.valid && (int'(r.id[3:2]) == p);
+      logic clean;
+      mine  = r.valid && (int'(r.id[3:2]) == p);
+      clean = mine && r.last && (r.id[1:0] != 2'(RD_KIND_DEV)) && (r.resp == AXI_RESP_OKAY);
+      foreach (read_jobs[i]) begin
+        if (read_jobs[i].id == r.id && read_jobs[i].error_seen) clean = 1'b0;
+      end
       check($sformatf("R beat valid to pair %0d", p), rd_rsp[p].valid === mine);
       check($sformatf("read done of pair %0d", p), rd_done[p] === (mine && r.last));
+      check($sformatf("clean fill of pair %0d is %b, expected %b", p, fill_clean[p], clean),
+            fill_clean[p] === clean);
+      clean_fills += int'(clean);
       if (mine) begin
         check("R kind", rd_rsp[p].kind === r.id[1:0]);
         check("R data", rd_rsp[p].data === r.data);
@@ -425,6 +439,10 @@ module mln_axi_master_tb;
       beats_routed++;
       foreach (read_jobs[i]) begin
         if (read_jobs[i].id == r.id) begin
+          if (r.last && r.resp == AXI_RESP_OKAY && read_jobs[i].error_seen && r.id[1:0] != 2'(RD_KIND_DEV)) begin
+            late_ok_fills++;
+          end
+          read_jobs[i].error_seen = read_jobs[i].error_seen || (r.resp != AXI_RESP_OKAY);
           read_jobs[i].beats_left--;
           if (read_jobs[i].beats_left != 0 && last_beat_id >= 0 && last_beat_id != int'(r.id)) begin
             interleaved_beats++;
@@ -623,11 +641,15 @@ module mln_axi_master_tb;
     check("no read beat interleaved with another read", interleaved_beats > 0);
     check("reset test made no reset", !with_resets || resets_done > 0);
     check("AWREADY and WREADY never split", split_handshakes > 0);
+    check("no fill ended clean", clean_fills > 0);
+    check("no fill ended with an OKAY beat after an error beat", late_ok_fills > 0);
     check($sformatf("a pair waited for %0d stores of others, bound 3", max_others_accepted),
           max_others_accepted <= 3);
     $display(
         "traffic: %0d reads, %0d beats, %0d interleaved, %0d stores, %0d split handshakes, %0d resets",
         reads_issued, beats_routed, interleaved_beats, stores_total, split_handshakes, resets_done);
+    $display("traffic: %0d clean fills, %0d fills ending OKAY after an error beat", clean_fills,
+             late_ok_fills);
   endtask
 
   // Four pairs with full queues and no backpressure: one store per cycle
@@ -655,6 +677,8 @@ module mln_axi_master_tb;
     reads_done          = 0;
     interleaved_beats   = 0;
     last_beat_id        = -1;
+    clean_fills         = 0;
+    late_ok_fills       = 0;
     split_handshakes    = 0;
     max_others_accepted = 0;
     stores_total        = 0;

@@ -1,5 +1,5 @@
 # ============================================================================
-# arbiter.sby : grant bound, RUN gate and store order proof
+# arbiter.sby : grant bound, read hold, RUN gate and store order proof
 # ============================================================================
 
 # k-induction of depth 6: the base case checks the first 6 cycles and the

@@ -30,6 +30,7 @@ module mln_arbiter_formal
   mln_rd_issue_t                               arb_axi_rd;
   logic                                        axi_arb_ar_free;
   logic          [NUM_PAIRS-1:0]               axi_arb_rd_done;
+  logic          [NUM_PAIRS-1:0]               axi_arb_fill_clean;
   logic          [NUM_PAIRS-1:0]               arb_pair_overdraw;
   logic          [NUM_PAIRS-1:0]               arb_regs_demoted;
   logic          [NUM_PAIRS-1:0][         3:0] arb_regs_tokens;
@@ -53,6 +54,7 @@ module mln_arbiter_formal
     .arb_axi_rd_o         (arb_axi_rd),
     .axi_arb_ar_free_i    (axi_arb_ar_free),
     .axi_arb_rd_done_i    (axi_arb_rd_done),
+    .axi_arb_fill_clean_i (axi_arb_fill_clean),
     .pair_arb_token_take_i(pair_arb_token_take_i),
     .arb_pair_overdraw_o  (arb_pair_overdraw),
     .arb_regs_demoted_o   (arb_regs_demoted),
@@ -65,6 +67,7 @@ module mln_arbiter_formal
     .arb_axi_rd_i       (arb_axi_rd),
     .axi_arb_ar_free_o  (axi_arb_ar_free),
     .axi_arb_rd_done_o  (axi_arb_rd_done),
+    .axi_arb_fill_clean_o(axi_arb_fill_clean),
     .axi_pair_rd_rsp_o  (axi_pair_rd_rsp),
     .pair_axi_wr_req_i  (pair_axi_wr_req_i),
     .axi_pair_wr_ready_o(axi_pair_wr_ready),
@@ -142,22 +145,54 @@ module mln_arbiter_formal
   // Monitors
   // ==========================================================================
 
+  // Error beat seen on each read ID, and pairs with a fill ended without one
+  logic [READ_IDS-1:0]  error_seen_q;
+  logic [NUM_PAIRS-1:0] proven_q;
+  logic                 beat;
+  logic                 fill_beat;
+
+  assign beat      = axi_r_i.valid && axi_r_ready;
+  assign fill_beat = beat && (axi_r_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_seen_q <= '0;
+      proven_q     <= '0;
+    end else begin
+      if (beat) begin
+        error_seen_q[axi_r_i.id] <= !axi_r_i.last &&
+                                    (error_seen_q[axi_r_i.id] || (axi_r_i.resp != AXI_RESP_OKAY));
+      end
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (pair_arb_clear_i[pair]) begin
+          proven_q[pair] <= 1'b0;
+        end else if (fill_beat && axi_r_i.last && (axi_r_i.resp == AXI_RESP_OKAY) &&
+                     !error_seen_q[axi_r_i.id] &&
+                     (axi_r_i.id[AXI_ID_W-1:AXI_KIND_W] == PAIR_W'(pair))) begin
+          proven_q[pair] <= 1'b1;
+        end
+      end
+    end
+  end
+
   logic [NUM_PAIRS-1:0]      requesting;
   logic [NUM_PAIRS-1:0]      waiting;
   logic [NUM_PAIRS-1:0]      granted;
   logic                      grant_any;
   logic [NUM_PAIRS-1:0][2:0] others_granted_q;
   logic [NUM_PAIRS-1:0][1:0] flight;
+  logic [NUM_PAIRS-1:0]      held;
 
   always_comb begin
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
       requesting[pair] = pair_arb_run_i[pair] && (pair_arb_rd_req_i[pair][0].valid ||
                                                   pair_arb_rd_req_i[pair][1].valid ||
                                                   pair_arb_rd_req_i[pair][2].valid);
-      waiting[pair] = requesting[pair] && !u_fill_arbiter.demoted[pair];
+      flight[pair]  = 2'(outstanding_q[pair*4]) + 2'(outstanding_q[pair*4+1]) +
+                      2'(outstanding_q[pair*4+2]);
+      held[pair]    = (proven_q != '0) && !proven_q[pair] && (flight[pair] != '0);
+      waiting[pair] = requesting[pair] && !u_fill_arbiter.demoted[pair] && !held[pair];
       granted[pair] = arb_pair_grant[pair] != '0;
-      flight[pair]     = 2'(outstanding_q[pair*4]) + 2'(outstanding_q[pair*4+1]) +
-                         2'(outstanding_q[pair*4+2]);
     end
     grant_any = granted != '0;
   end
@@ -245,6 +280,7 @@ module mln_arbiter_formal
         assert (!(grant_any && waiting[pair] && !granted[pair]) || (others_granted_q[pair] < 3'd3));
         assert (!(granted[pair] && u_fill_arbiter.demoted[pair]) || (flight[pair] == '0));
         assert (!(granted[pair] && u_fill_arbiter.demoted[pair]) || (waiting == '0));
+        assert (!(granted[pair] && (proven_q != '0) && !proven_q[pair]) || (flight[pair] == '0));
       end
 
       // AR only for a read granted to a pair in RUN
@@ -285,6 +321,10 @@ module mln_arbiter_formal
         assert (32'(u_fill_arbiter.wait_q[pair]) == 32'(others_granted_q[pair]));
         assert (u_fill_arbiter.flight_q[pair] == flight[pair]);
         assert (!outstanding_q[pair*4+3]);
+        assert (u_fill_arbiter.proven_q[pair] == proven_q[pair]);
+        for (int unsigned slot = 0; slot < FILL_SLOTS; slot++) begin
+          assert (u_axi_master.fill_error_q[pair][slot] == error_seen_q[pair*4+slot]);
+        end
       end
       assert (aw_owed_q == axi_aw.valid);
       assert (w_owed_q == axi_w.valid);
