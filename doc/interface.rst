@@ -722,10 +722,11 @@ drained, and then stays in FENCED with both cores in reset and
 reset is the only way out of FENCED and HELD.
 
 Entry into FENCED does not clear the pair. The overdraw leaves the bucket
-empty and the pair demoted, and ``PAIR_STATUS`` of the fenced pair shows this
-until refills restore tokens. Refills continue at the normal rate in DRAIN and
-FENCED (section 7.2). Only the pair clear of a software pair reset fills the
-bucket at once.
+empty and the pair demoted, and the bucket is not refilled until the next pair
+clear (section 7.2). ``PAIR_STATUS`` of a fenced pair therefore shows no token
+and the demotion for as long as the pair is fenced. The pair clear of the
+software pair reset that ends the fence fills the bucket and removes the
+demotion.
 
 A software pair reset is started by writing 1 to ``PAIR_CTRL.RESET``. It runs
 the fence, drain, clear and 16-cycle reset from any state and always ends in
@@ -850,6 +851,12 @@ raised, the bucket holds the new D minus the spent count. For example, a
 bucket of depth 8 with three tokens spent shows no token when D is lowered to
 2, and five tokens when D is raised back to 8.
 
+From an overdraw until the next pair clear the bucket is not refilled, and
+its refill counter stays at zero. An overdraw always fences the pair, and the
+fence ends only through a pair clear, so a fenced pair shows no token and
+stays demoted until software resets it. The pair clear then fills the bucket
+and restarts the refills.
+
 ``PAIR_STATUS`` shows the tokens and the demotion of each pair.
 
 7.3  Unproven pairs
@@ -923,9 +930,10 @@ same cycle. A pair that writes alone can issue one store per cycle.
 
 Buffer space for each ID is reserved before its request is issued.
 ``axi_r_ready_o`` and ``axi_b_ready_o`` are therefore high in all cycles outside
-reset. R beats of different IDs may interleave in any way, and responses are
-routed by ID. R beats reach the pairs in their handshake cycle, without a
-register. The master makes no exclusive or locked access.
+reset. Both are driven directly from a flop. R beats of different IDs may
+interleave in any way, and responses are routed by ID. R beats reach the pairs
+in their handshake cycle, without a register. The master makes no exclusive or
+locked access.
 
 9  Background Scrubber
 ======================

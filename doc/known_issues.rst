@@ -85,20 +85,14 @@ run. The table introduces each with its detail.
 =========================================  ================================================================
 Point                                      Detail
 =========================================  ================================================================
-Ready outputs on the reset net             RREADY, BREADY and PREADY follow the synchronized reset, so the
-                                           first access after reset needs no wait state. After layout they
-                                           carry the delay of the reset buffer tree. A lightly loaded copy
-                                           of the synchronizer's last stage would remove it.
+PREADY on the reset net                    RREADY and BREADY are driven from a copy of the synchronizer's
+                                           last stage. PREADY still follows the synchronized reset and
+                                           carries the delay of the reset buffer tree after layout, until
+                                           the register block takes the same flop through a port.
 Scrub port timing                          The cache's scrub port is tied off in this build, so synthesis
                                            removes its logic. Synthesized alone with the top-level port
                                            budget, the cache misses 575 MHz by about 150 ps on the path from
                                            the scrub request input. The scrubber must drive it from a flop.
-Fenced bucket refills                      A fenced pair's token bucket keeps refilling, so PAIR_STATUS
-                                           shows it promoted after D x P cycles although the pair stays
-                                           fenced until software resets it.
-Arbiter read counter                       The count of a pair's reads in flight is two bits and has no
-                                           overflow assertion. It relies on each pair holding at most three
-                                           read IDs.
 Synthesis variation                        Worst setup slack moves by up to 100 ps between runs of nearly
                                            the same RTL. Several paths hold less than 50 ps.
 =========================================  ================================================================

@@ -7,6 +7,7 @@ module mln_axi_master
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic reset_axi_ready_i,
 
   // Reads from the fill arbiter
   input  mln_rd_issue_t                 arb_axi_rd_i,
@@ -56,11 +57,10 @@ module mln_axi_master
   // Out of reset
   // ==========================================================================
 
-  // RREADY and BREADY must be high in the first cycle after reset, so they
-  // stay on the reset net, which is a register output of the synchronizer.
-  // The internal gating comes from a local flop to keep the reset tree off
-  // the grant and write paths. It opens a cycle later, which no pair can see
-  // because every pair is still in its own reset then.
+  // RREADY and BREADY come from the copy of the synchronizer's last stage,
+  // so they are high in the first cycle after reset. The grant and write
+  // paths are gated by a local flop that opens one cycle later, which no
+  // pair can see because every pair is still in its own reset then.
   logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,8 +71,8 @@ module mln_axi_master
     end
   end
 
-  assign axi_r_ready_o = rst_ni;
-  assign axi_b_ready_o = rst_ni;
+  assign axi_r_ready_o = reset_axi_ready_i;
+  assign axi_b_ready_o = reset_axi_ready_i;
 
   // ==========================================================================
   // AR register

@@ -112,10 +112,10 @@ module mln_axi_master_checker
                 (axi_pair_wr_ready_o == '0))
   else $error("AXI master active in reset");
 
+  // Sampled without disable iff, so the first cycle after reset is checked
+  // too: the ready flop and the synchronized reset must rise on one edge
   a_ready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> axi_r_ready_o && axi_b_ready_o)
+  assert property (@(posedge clk_i) rst_ni |-> axi_r_ready_o && axi_b_ready_o)
   else $error("RREADY or BREADY low outside reset");
 
   // ==========================================================================

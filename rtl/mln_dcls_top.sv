@@ -57,11 +57,13 @@ module mln_dcls_top
   // ==========================================================================
 
   logic rst_sync_n;
+  logic reset_ready;
 
   mln_reset_sync u_reset_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_sync_n)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .rst_no  (rst_sync_n),
+    .ready_o (reset_ready)
   );
 
   // ==========================================================================
@@ -152,6 +154,7 @@ module mln_dcls_top
   mln_axi_master u_axi_master (
     .clk_i               (clk_i),
     .rst_ni              (rst_sync_n),
+    .reset_axi_ready_i   (reset_ready),
     .arb_axi_rd_i        (arb_axi_rd),
     .axi_arb_ar_free_o   (axi_arb_ar_free),
     .axi_arb_rd_done_o   (axi_arb_rd_done),

@@ -41,7 +41,7 @@ module mln_fill_arbiter
   // verilog_format: off
   localparam int unsigned       SRC_W        = 2;
   localparam int unsigned       WAIT_W       = 2;
-  localparam int unsigned       FLIGHT_W     = 2;
+  localparam int unsigned       FLIGHT_W     = $clog2(RD_SRC_N + 1);
   localparam int unsigned       BURST_W      = 3;
   localparam int unsigned       BUCKET_W     = 4;
 

@@ -6,7 +6,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module mln_fill_arbiter_checker
   import mln_pkg::*;
-(
+#(
+  parameter int unsigned FLIGHT_W = 2
+) (
   input logic                                        clk_i,
   input logic                                        rst_ni,
   input logic          [NUM_PAIRS-1:0]               pair_arb_run_i,
@@ -17,11 +19,13 @@ module mln_fill_arbiter_checker
   input logic          [NUM_PAIRS-1:0]               pair_arb_clear_i,
   input logic          [NUM_PAIRS-1:0]               axi_arb_rd_done_i,
   input logic          [NUM_PAIRS-1:0]               axi_arb_fill_clean_i,
-  input logic          [NUM_PAIRS-1:0]               demoted_i
+  input logic          [NUM_PAIRS-1:0]               demoted_i,
+  input logic          [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_i
 );
 
-  localparam int unsigned MONITOR_W = 3;
+  localparam int unsigned          MONITOR_W  = 3;
   localparam logic [MONITOR_W-1:0] WAIT_BOUND = 3'd3;
+  localparam logic [FLIGHT_W-1:0]  FLIGHT_MAX = FLIGHT_W'(RD_SRC_N);
 
   // ==========================================================================
   // Observed grants
@@ -167,6 +171,22 @@ module mln_fill_arbiter_checker
       (granted[p] && unproven_limit[p]) |-> (flight_q[p] == '0))
     else $error("unproven pair %0d granted a second read while another pair is proven", p);
 
+    // The counter of the arbiter itself
+    a_flight_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (granted[p] && !axi_arb_rd_done_i[p]) |-> (flight_i[p] < FLIGHT_MAX))
+    else $error("pair %0d read counter overflows", p);
+
+    a_flight_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axi_arb_rd_done_i[p] && !granted[p]) |-> (flight_i[p] != '0))
+    else $error("pair %0d read counter underflows", p);
+
+    a_flight_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (MONITOR_W'(flight_i[p]) == flight_q[p]) && (flight_i[p] <= FLIGHT_MAX))
+    else $error("pair %0d read counter %0d, %0d reads in flight", p, flight_i[p], flight_q[p]);
+
     c_wait_limit :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
       grant_any && granted[p] && (others_granted_q[p] == WAIT_BOUND));
@@ -181,7 +201,9 @@ module mln_fill_arbiter_checker
 
 endmodule
 
-bind mln_fill_arbiter mln_fill_arbiter_checker u_fill_arbiter_checker (
+bind mln_fill_arbiter mln_fill_arbiter_checker #(
+  .FLIGHT_W(FLIGHT_W)
+) u_fill_arbiter_checker (
   .clk_i               (clk_i),
   .rst_ni              (rst_ni),
   .pair_arb_run_i      (pair_arb_run_i),
@@ -192,5 +214,6 @@ bind mln_fill_arbiter mln_fill_arbiter_checker u_fill_arbiter_checker (
   .pair_arb_clear_i    (pair_arb_clear_i),
   .axi_arb_rd_done_i   (axi_arb_rd_done_i),
   .axi_arb_fill_clean_i(axi_arb_fill_clean_i),
-  .demoted_i           (demoted)
+  .demoted_i           (demoted),
+  .flight_i            (flight_q)
 );

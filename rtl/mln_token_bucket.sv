@@ -31,6 +31,8 @@ module mln_token_bucket #(
   logic [PERIOD_W-1:0] period_count_d;
   logic                overdraw_q;
   logic                overdraw_d;
+  logic                frozen_q;
+  logic                frozen_d;
 
   // ==========================================================================
   // Refill timer
@@ -41,11 +43,14 @@ module mln_token_bucket #(
   logic                refill_due_d;
   logic                refill;
 
+  // From an overdraw to the next clear the bucket is not refilled. An
+  // overdraw always fences the pair, and only a pair clear ends the fence,
+  // so a fenced pair keeps showing an empty bucket until it is reset.
   assign below  = spent_q != '0;
-  assign refill = below && refill_due_q;
+  assign refill = below && refill_due_q && !frozen_q;
 
   always_comb begin
-    if (!below || refill) begin
+    if (!below || refill || frozen_q) begin
       period_count_d = '0;
     end else begin
       period_count_d = period_count_q + 1'b1;
@@ -80,6 +85,7 @@ module mln_token_bucket #(
   assign take_count         = 2'(take_i[0]) + 2'(take_i[1]);
   assign spent_after_take   = {1'b0, spent_after_refill} + (BUCKET_W + 1)'(take_count);
   assign overdraw_d         = (BUCKET_W'(take_count) > available);
+  assign frozen_d           = frozen_q || overdraw_d;
 
   // An overdraw empties the bucket. Spent tokens above a lowered depth are
   // kept, so they are refilled before the bucket holds tokens again.
@@ -101,16 +107,19 @@ module mln_token_bucket #(
       period_count_q <= '0;
       refill_due_q   <= 1'b0;
       overdraw_q     <= 1'b0;
+      frozen_q       <= 1'b0;
     end else if (clear_i) begin
       spent_q        <= '0;
       period_count_q <= '0;
       refill_due_q   <= 1'b0;
       overdraw_q     <= 1'b0;
+      frozen_q       <= 1'b0;
     end else begin
       spent_q        <= spent_d;
       period_count_q <= period_count_d;
       refill_due_q   <= refill_due_d;
       overdraw_q     <= overdraw_d;
+      frozen_q       <= frozen_d;
     end
   end
 

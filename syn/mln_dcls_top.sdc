@@ -37,6 +37,6 @@ set_max_fanout 16 [current_design]
 # Exceptions
 # ============================================================================
 
-# The block reset is asynchronous and reaches only the two flops of the reset
+# The block reset is asynchronous and reaches only the three flops of the reset
 # synchronizer, so no path from it is timed. Its delays above are never used.
 set_false_path -from [get_ports rst_ni]

@@ -45,6 +45,7 @@ package mln_arbiter_model_pkg;
     int tokens        [PAIRS];
     int timer         [PAIRS];
     bit overdraw      [PAIRS];
+    bit frozen        [PAIRS];
 
     // ========================================================================
     // Results of the current cycle
@@ -74,6 +75,7 @@ package mln_arbiter_model_pkg;
         tokens[p]   = depth;
         timer[p]    = 0;
         overdraw[p] = 0;
+        frozen[p]   = 0;
         run[p]      = 0;
         clear[p]    = 0;
         done[p]     = 0;
@@ -199,17 +201,19 @@ package mln_arbiter_model_pkg;
         if (clear[p]) proven[p] = 0;
         else if (clean[p]) proven[p] = 1;
 
-        // Bucket
-        refill = (tokens[p] < depth) && (timer[p] >= period - 1);
-        if (tokens[p] < depth && !refill) timer[p]++;
+        // Bucket, not refilled from an overdraw to the next clear
+        refill = (tokens[p] < depth) && (timer[p] >= period - 1) && !frozen[p];
+        if (tokens[p] < depth && !refill && !frozen[p]) timer[p]++;
         else timer[p] = 0;
         available   = tokens[p] + int'(refill);
         overdraw[p] = take[p] > available;
         tokens[p]   = overdraw[p] ? 0 : available - take[p];
+        frozen[p]   = frozen[p] || overdraw[p];
         if (clear[p]) begin
           tokens[p]   = depth;
           timer[p]    = 0;
           overdraw[p] = 0;
+          frozen[p]   = 0;
         end
       end
 

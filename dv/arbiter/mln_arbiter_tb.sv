@@ -687,27 +687,36 @@ module mln_arbiter_tb;
     for (int n = 0; n < 10; n++) expect_tokens(1, 3, 1);
     expect_tokens(1, 4, 0);
 
-    // Empty the bucket, then one more take overdraws
+    // Empty the bucket without an overdraw
     take[2] = 2'b11;
     expect_tokens(2, 4, 0);
     take[2] = 2'b11;
     expect_tokens(2, 2, 1);
-    check("overdraw before the bucket was empty", overdraw[2] == 1'b0);
+    for (int n = 0; n < 8; n++) expect_tokens(2, 0, 1);
+    check("overdraw before a take from the empty bucket", overdraw[2] == 1'b0);
+
+    // A refill and a take in the same cycle cancel
+    take[2] = 2'b01;
+    expect_tokens(2, 0, 1);
+    check("take with a token arriving counted as overdraw", overdraw[2] == 1'b0);
+
+    // The next take overdraws, and no refill follows until the clear
     take[2] = 2'b01;
     expect_tokens(2, 0, 1);
     check("no overdraw pulse after a take from an empty bucket", overdraw[2] == 1'b1);
     expect_tokens(2, 0, 1);
     check("overdraw longer than one cycle", overdraw[2] == 1'b0);
-
-    // A refill and a take in the same cycle cancel
-    for (int n = 0; n < 6; n++) expect_tokens(2, 0, 1);
-    take[2] = 2'b01;
-    expect_tokens(2, 0, 1);
-    check("take with a token arriving counted as overdraw", overdraw[2] == 1'b0);
+    for (int n = 0; n < 30; n++) expect_tokens(2, 0, 1);
 
     // Clear refills at once
     clear[2] = 1'b1;
     expect_tokens(2, 0, 1);
+    expect_tokens(2, 4, 0);
+
+    // Refills run again after the clear
+    take[2] = 2'b01;
+    expect_tokens(2, 4, 0);
+    for (int n = 0; n < 10; n++) expect_tokens(2, 3, 1);
     expect_tokens(2, 4, 0);
 
     // Period of one refills every cycle

@@ -48,6 +48,7 @@ module mln_token_bucket_tb;
   int m_spent;
   int m_timer;
   bit m_overdraw;
+  bit m_frozen;  // no refill from an overdraw to the next clear
   int m_period_seen;  // period one cycle late
 
   function automatic int m_tokens(int d);
@@ -74,15 +75,18 @@ module mln_token_bucket_tb;
       $display("cycle %0d depth %0d take %b tokens %0d below %0b od %0b | model spent %0d timer %0d",
                cycle, depth, take, tokens, below, overdraw, m_spent, m_timer);
     n      = int'(take[0]) + int'(take[1]);
-    refill = (m_spent != 0) && (m_timer + 1 >= m_period_seen);
-    if (m_spent != 0 && !refill) m_timer++;
+    refill = (m_spent != 0) && (m_timer + 1 >= m_period_seen) && !m_frozen;
+    if (m_spent != 0 && !refill && !m_frozen) m_timer++;
     else m_timer = 0;
     m_overdraw = n > ((depth > m_spent - refill) ? depth - (m_spent - refill) : 0);
-    m_spent    = m_overdraw ? depth : m_spent - refill + n;
+    m_spent    = m_overdraw ? ((m_spent - refill > depth) ? m_spent - refill : depth)
+                            : m_spent - refill + n;
+    m_frozen   = m_frozen || m_overdraw;
     if (clear) begin
       m_spent    = 0;
       m_timer    = 0;
       m_overdraw = 0;
+      m_frozen   = 0;
     end
     m_period_seen = period;
     @(posedge clk);
@@ -106,6 +110,7 @@ module mln_token_bucket_tb;
     m_spent = 0;
     m_timer = 0;
     m_overdraw = 0;
+    m_frozen = 0;
     m_period_seen = 16;
     repeat (3) @(posedge clk);
     #2 rst_n = 1;
@@ -137,6 +142,18 @@ module mln_token_bucket_tb;
     step();
     $display("take with model tokens 0: overdraw %0b, model %0b", overdraw, m_overdraw);
     step();
+
+    // No refill after the overdraw for three periods, then the clear fills
+    repeat (48) step();
+    $display("three periods after the overdraw: tokens %0d below %0b", tokens, below);
+    if (tokens != 0 || !below) begin
+      errors++;
+      $error("bucket refilled after an overdraw");
+    end
+    clear = 1'b1;
+    step();
+    step();
+    $display("after the clear: tokens %0d below %0b", tokens, below);
 
     // Random takes, clears and period changes; the depth changes only to a
     // value not below the tokens spent, where no clipping question arises

@@ -59,9 +59,12 @@ module mln_axi_master_tb;
   mln_axi_r_t                    r;
   logic                          r_ready;
 
+  // The unit has no synchronizer in front of it, so the ready flop of the
+  // reset wrapper is stood in for by the reset itself
   mln_axi_master u_dut (
     .clk_i              (clk),
     .rst_ni             (rst_n),
+    .reset_axi_ready_i  (rst_n),
     .arb_axi_rd_i       (issue),
     .axi_arb_ar_free_o  (ar_free),
     .axi_arb_rd_done_o  (rd_done),

@@ -64,6 +64,7 @@ module mln_arbiter_formal
   mln_axi_master u_axi_master (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .reset_axi_ready_i  (rst_ni),
     .arb_axi_rd_i       (arb_axi_rd),
     .axi_arb_ar_free_o  (axi_arb_ar_free),
     .axi_arb_rd_done_o  (axi_arb_rd_done),
