@@ -75,15 +75,6 @@ module mln_fill_arbiter
     end
   endfunction
 
-  function automatic logic [PAIR_W-1:0] encode(input logic [NUM_PAIRS-1:0] onehot);
-    encode = '0;
-    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (onehot[pair]) begin
-        encode = encode | PAIR_W'(pair);
-      end
-    end
-  endfunction
-
   function automatic logic [2:0] count_ones(input logic [NUM_PAIRS-1:0] mask);
     count_ones = '0;
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -255,81 +246,89 @@ module mln_fill_arbiter
   assign any_demoted = demoted_request != '0;
 
   // ==========================================================================
-  // Weighted round-robin choice
+  // Weighted round-robin state
   // ==========================================================================
 
-  logic [   PAIR_W-1:0] pointer_q;
-  logic [NUM_PAIRS-1:0] pointer_onehot;
-  logic [NUM_PAIRS-1:0] pointer_above;
-  logic [  BURST_W-1:0] burst_q;
-  logic                 burst_left;
-  logic                 keep_pointer;
-  logic [NUM_PAIRS-1:0] next_in_turn;
-  logic [NUM_PAIRS-1:0] weighted_onehot;
+  // The pointer is kept one-hot, with the pairs above it beside it, so no
+  // decode sits in front of the choice.
+  logic [NUM_PAIRS-1:0]               pointer_onehot_q;
+  logic [NUM_PAIRS-1:0]               pointer_above_q;
+  logic [  BURST_W-1:0]               burst_q;
+  logic [NUM_PAIRS-1:0]               burst_open;
+  logic                               burst_left;
+  logic [NUM_PAIRS-1:0][  WAIT_W-1:0] wait_q;
+  logic [NUM_PAIRS-1:0][  WAIT_W-1:0] wait_d;
 
-  always_comb begin
-    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      pointer_onehot[pair] = PAIR_W'(pair) == pointer_q;
-      pointer_above[pair]  = PAIR_W'(pair) > pointer_q;
-    end
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_burst
+    assign burst_open[p] = burst_q < cfg_i.weight[p];
   end
 
-  assign burst_left      = burst_q < cfg_i.weight[pointer_q];
-  assign keep_pointer    = ((normal_request & pointer_onehot) != '0) && burst_left;
-  assign next_in_turn    = first_after(normal_request, pointer_above);
-  assign weighted_onehot = keep_pointer ? pointer_onehot : next_in_turn;
+  assign burst_left = (burst_open & pointer_onehot_q) != '0;
 
   // ==========================================================================
-  // Deadline override
+  // Choice among pairs that are not demoted
   // ==========================================================================
 
-  logic [   NUM_PAIRS-1:0][   WAIT_W-1:0] wait_q;
-  logic [   NUM_PAIRS-1:0][   WAIT_W-1:0] wait_d;
+  // Weighted round-robin with the deadline override for one set of
+  // requesting pairs. Level k holds the pairs with slack k or less, which
+  // is a wait count of 3 - k or more.
+  function automatic logic [NUM_PAIRS-1:0] normal_choice(
+      input logic [NUM_PAIRS-1:0] mask, input logic [NUM_PAIRS-1:0] at_pointer,
+      input logic [NUM_PAIRS-1:0] after_pointer, input logic keep_pointer,
+      input logic [NUM_PAIRS-1:0][WAIT_W-1:0] waits);
+    logic [SLACK_LEVELS-1:0][NUM_PAIRS-1:0] slack_level;
+    logic [   NUM_PAIRS-1:0]                others;
+    logic [   NUM_PAIRS-1:0]                weighted;
+    logic                                   feasible;
 
-  // Level k holds the waiting pairs with slack k or less (wait 3 - k or more)
-  logic [SLACK_LEVELS-1:0][NUM_PAIRS-1:0] slack_level;
-  logic [   NUM_PAIRS-1:0]                feasible;
-  logic                                   weighted_feasible;
-  logic [   NUM_PAIRS-1:0]                deadline_onehot;
-
-  always_comb begin
     for (int unsigned level = 0; level < SLACK_LEVELS; level++) begin
       for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-        slack_level[level][pair] = normal_request[pair] &&
-                                   (wait_q[pair] >= WAIT_LIMIT - WAIT_W'(level));
+        slack_level[level][pair] = mask[pair] &&
+                                   (waits[pair] >= WAIT_LIMIT - WAIT_W'(level));
+      end
+    end
+
+    if (((mask & at_pointer) != '0) && keep_pointer) begin
+      weighted = at_pointer;
+    end else begin
+      weighted = first_after(mask, after_pointer);
+    end
+
+    others   = mask & ~weighted;
+    feasible = ((slack_level[0] & others) == '0) &&
+               (count_ones(slack_level[1] & others) <= 3'd1) &&
+               (count_ones(slack_level[2] & others) <= 3'd2);
+
+    if (feasible) begin
+      normal_choice = weighted;
+    end else if (slack_level[0] != '0) begin
+      normal_choice = first_after(slack_level[0], after_pointer);
+    end else if (slack_level[1] != '0) begin
+      normal_choice = first_after(slack_level[1], after_pointer);
+    end else if (slack_level[2] != '0) begin
+      normal_choice = first_after(slack_level[2], after_pointer);
+    end else begin
+      normal_choice = first_after(slack_level[3], after_pointer);
+    end
+  endfunction
+
+  // The requests arrive late in the cycle, so the choice is worked out from
+  // the arbiter state for each of the 16 sets of requesting pairs, with the
+  // burst of the pointer pair left or used up. The requests and the burst
+  // compare only select a finished result.
+  logic [1:0][(1 << NUM_PAIRS)-1:0][NUM_PAIRS-1:0] choice_table;
+  logic [           NUM_PAIRS-1:0]                 normal_onehot;
+
+  always_comb begin
+    for (int unsigned open = 0; open < 2; open++) begin
+      for (int unsigned pattern = 0; pattern < (1 << NUM_PAIRS); pattern++) begin
+        choice_table[open][pattern] = normal_choice(NUM_PAIRS'(pattern), pointer_onehot_q,
+                                                    pointer_above_q, open != 0, wait_q);
       end
     end
   end
 
-  // Candidate c is feasible while at most k of the other waiting pairs have
-  // slack k or less, for k = 0, 1 and 2. All four candidates are evaluated in
-  // parallel, so the weighted choice only selects a finished result.
-  logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] others;
-
-  always_comb begin
-    for (int unsigned candidate = 0; candidate < NUM_PAIRS; candidate++) begin
-      others[candidate] = normal_request;
-      others[candidate][candidate] = 1'b0;
-      feasible[candidate] = ((slack_level[0] & others[candidate]) == '0) &&
-        (count_ones(slack_level[1] & others[candidate]) <= 3'd1) &&
-        (count_ones(slack_level[2] & others[candidate]) <= 3'd2);
-    end
-  end
-
-  assign weighted_feasible = (weighted_onehot & feasible) != '0;
-
-  // Least slack first, ties in round-robin order
-  always_comb begin
-    if (slack_level[0] != '0) begin
-      deadline_onehot = first_after(slack_level[0], pointer_above);
-    end else if (slack_level[1] != '0) begin
-      deadline_onehot = first_after(slack_level[1], pointer_above);
-    end else if (slack_level[2] != '0) begin
-      deadline_onehot = first_after(slack_level[2], pointer_above);
-    end else begin
-      deadline_onehot = first_after(slack_level[3], pointer_above);
-    end
-  end
+  assign normal_onehot = choice_table[burst_left][normal_request];
 
   // ==========================================================================
   // Grant
@@ -338,49 +337,18 @@ module mln_fill_arbiter
   logic                 grant_valid;
   logic [NUM_PAIRS-1:0] demoted_onehot;
   logic [NUM_PAIRS-1:0] choice_onehot;
-  logic [   PAIR_W-1:0] grant_pair;
 
-  assign grant_valid    = axi_arb_ar_free_i && (any_normal || any_demoted);
-  assign demoted_onehot = first_after(demoted_request, pointer_above);
-
-  always_comb begin
-    if (!any_normal) begin
-      choice_onehot = demoted_onehot;
-    end else if (weighted_feasible) begin
-      choice_onehot = weighted_onehot;
-    end else begin
-      choice_onehot = deadline_onehot;
-    end
-  end
-
-  assign grant_pair        = encode(choice_onehot);
+  assign grant_valid       = axi_arb_ar_free_i && (any_normal || any_demoted);
+  assign demoted_onehot    = first_after(demoted_request, pointer_above_q);
+  assign choice_onehot     = any_normal ? normal_onehot : demoted_onehot;
   assign grant_pair_onehot = grant_valid ? choice_onehot : '0;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_grant
     assign arb_pair_grant_o[p] = grant_pair_onehot[p] ? pair_source_onehot[p] : '0;
   end
 
-  // The issue fields of the three candidates are formed in parallel and
-  // selected last, so the wide address select waits only for the final
-  // choice between them.
-  mln_rd_issue_t demoted_issue;
-  mln_rd_issue_t weighted_issue;
-  mln_rd_issue_t deadline_issue;
-
   always_comb begin
-    demoted_issue  = issue_of(demoted_onehot, pair_source, pair_choice);
-    weighted_issue = issue_of(weighted_onehot, pair_source, pair_choice);
-    deadline_issue = issue_of(deadline_onehot, pair_source, pair_choice);
-  end
-
-  always_comb begin
-    if (!any_normal) begin
-      arb_axi_rd_o = demoted_issue;
-    end else if (weighted_feasible) begin
-      arb_axi_rd_o = weighted_issue;
-    end else begin
-      arb_axi_rd_o = deadline_issue;
-    end
+    arb_axi_rd_o       = issue_of(choice_onehot, pair_source, pair_choice);
     arb_axi_rd_o.valid = grant_valid;
   end
 
@@ -388,13 +356,23 @@ module mln_fill_arbiter
   // Pointer and burst
   // ==========================================================================
 
-  logic               pointer_en;
-  logic [BURST_W-1:0] burst_d;
+  logic                 pointer_en;
+  logic [NUM_PAIRS-1:0] pointer_above_d;
+  logic [  BURST_W-1:0] burst_d;
 
   assign pointer_en = grant_valid;
 
   always_comb begin
-    if ((choice_onehot & pointer_onehot) == '0) begin
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      pointer_above_d[pair] = 1'b0;
+      for (int unsigned below = 0; below < pair; below++) begin
+        pointer_above_d[pair] = pointer_above_d[pair] || choice_onehot[below];
+      end
+    end
+  end
+
+  always_comb begin
+    if ((choice_onehot & pointer_onehot_q) == '0) begin
       burst_d = BURST_W'(1);
     end else if (burst_q != '1) begin
       burst_d = burst_q + 1'b1;
@@ -406,11 +384,13 @@ module mln_fill_arbiter
   // Reset leaves the burst exhausted so the first grant starts at pair 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q <= PAIR_W'(NUM_PAIRS - 1);
-      burst_q   <= '1;
+      pointer_onehot_q <= NUM_PAIRS'(1) << (NUM_PAIRS - 1);
+      pointer_above_q  <= '0;
+      burst_q          <= '1;
     end else if (pointer_en) begin
-      pointer_q <= grant_pair;
-      burst_q   <= burst_d;
+      pointer_onehot_q <= choice_onehot;
+      pointer_above_q  <= pointer_above_d;
+      burst_q          <= burst_d;
     end
   end
 

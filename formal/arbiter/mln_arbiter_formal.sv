@@ -327,6 +327,12 @@ module mln_arbiter_formal
           assert (u_axi_master.fill_error_q[pair][slot] == error_seen_q[pair*4+slot]);
         end
       end
+      assert ((u_fill_arbiter.pointer_onehot_q != '0) &&
+              ((u_fill_arbiter.pointer_onehot_q & (u_fill_arbiter.pointer_onehot_q - 1'b1)) == '0));
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        assert (u_fill_arbiter.pointer_above_q[pair] ==
+                ((u_fill_arbiter.pointer_onehot_q & ((NUM_PAIRS'(1) << pair) - 1'b1)) != '0));
+      end
       assert (aw_owed_q == axi_aw.valid);
       assert (w_owed_q == axi_w.valid);
       assert (ar_from_grant_q == axi_ar.valid);
