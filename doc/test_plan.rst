@@ -84,6 +84,19 @@ Test                                Checks                                      
 ``icache_scrub_then_fetch_data``    the same word close to it, reported once, refetched only
                                     when the fetch reports it
 ``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        exists
+``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
+``scrubber_interval_64``,           merge against models of the cache and golden file, in
+``scrubber_interval_large``         both builds, at N = 1, 64 and 65535
+``scrubber_busy``                   sweep time with the fetch port busy in every cycle equals  exists
+                                    the bound of section 9.1, at N = 1 and 64
+``scrubber_findings``               findings at both ends of the rows and of the golden        exists
+                                    words, none lost or merged into one cycle
+``scrubber_clear``,                 pair clear in the rows, the cache drain and the golden     exists
+``scrubber_pause``,                 scan, pauses in the golden scan, block reset with a read
+``scrubber_reset``                  acknowledged in the first cycle after it
+``scrubber_random``,                random interval, load, findings, clears, pauses and        exists
+``scrubber_random_2``,              resets on three seeds
+``scrubber_random_3``
 ``pair_lockstep_cmp``               compare delay, channel mask and latch                      exists
 ``pair_commit_queue``               record order, instruction cut by a mismatch, drain         exists
 ``pair_store_buffer``,              order, full buffer, write errors, loads behind stores and  exists
@@ -156,8 +169,32 @@ Test                                Checks                                      
 ``regs_random_2``,                  two from a random initial state, the third with 20000
 ``regs_random_3``                   transfers
 ``regs_header``                     C register header against the register map                 exists
-``golden_fold``                     back-to-back commits across folds, flips in base and       rollback
-                                    delta
+``golden_init``                     values after the block reset and after each                exists
+                                    initialisation pulse, 64 cycles, unusable flag cleared,
+                                    no scrub acknowledge meanwhile
+``golden_burst``,                   commits on consecutive cycles across many folds, restore   exists
+``golden_burst_2``                  with writes, a fold or a scrub write-back in flight,
+                                    first word within four cycles
+``golden_count_carry``              retire count across the carries between 16-bit chunks      exists
+                                    and across 2^64
+``golden_flips``                    single and double flips in a register, a CSR, the PC, the  exists
+                                    base and the delta, corrected words and reports, stream
+                                    stopped at a double error
+``golden_scrub_single``             scrub write-back of single errors in every kind of word,   exists
+                                    and a walk of all 81 words one per cycle
+``golden_scrub_cancel``             commits to the scrubbed word from one cycle before to two  exists
+                                    cycles after the acknowledge
+``golden_scrub_port``               write-back dropped by a commit to another register in the  exists
+                                    write-back cycle
+``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
+                                    next initialisation
+``golden_cut``                      restore cut by the level at a random word, then streamed   exists
+                                    again from target 0
+``golden_reset``                    block reset in mid-restore and mid-initialisation, with    exists
+                                    restore, scrub and initialisation requests in the first
+                                    cycle after it
+``golden_random``,                  random commits, scrubs, restores and initialisations,      exists
+``golden_random_init``              the second from a random initial state
 ==================================  =========================================================  ===========
 
 3  Top-Level Tests

@@ -5,10 +5,17 @@
 module mln_pair
   import mln_pkg::*;
 #(
-  parameter int unsigned PAIR_ID = 0
+  parameter int unsigned PAIR_ID     = 0,
+  parameter bit          ROLLBACK_EN = 1'b0,
+  parameter bit          SCRUBBER_EN = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
+
+  // Reset vector, read by the golden file only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [XLEN-1:0] boot_addr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cores
   input  mln_core_out_t [NUM_ROLES-1:0] core_pair_i,
@@ -42,38 +49,68 @@ module mln_pair
   // Pair control
   // ==========================================================================
 
-  logic             ctrl_run;
-  logic             ctrl_fence;
-  logic             ctrl_clear;
-  mln_event_t       ctrl_fcu_event;
+  logic                   ctrl_run;
+  logic                   ctrl_fence;
+  logic                   ctrl_clear;
+  logic                   ctrl_restore;
+  mln_event_t             ctrl_fcu_event;
 
-  logic             cmp_mismatch;
-  logic       [2:0] cmp_mask;
-  logic             cmp_block;
-  logic             cmp_read_block;
-  logic             icache_ctrl_busy;
-  logic             sb_ctrl_busy;
-  logic             cq_empty;
-  logic             icache_ctrl_token_take;
+  logic                   cmp_mismatch;
+  logic             [2:0] cmp_mask;
+  logic                   cmp_block;
+  logic                   cmp_read_block;
+  logic                   cmp_commit;
+  logic                   icache_ctrl_busy;
+  logic                   sb_ctrl_busy;
+  logic                   sb_ctrl_replay_fault;
+  logic                   cq_empty;
+  logic                   icache_ctrl_token_take;
+
+  // The golden file and the scrubber each read some of these links only in
+  // the builds that contain them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   ctrl_golden_init;
+  mln_golden_scrub_req_t  scrub_golden_req;
+  logic                   golden_scrub_ack;
+  mln_event_t             golden_scrub_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                   golden_ctrl_init_done;
+  mln_restore_t           golden_core_restore;
+  mln_golden_error_t      golden_ctrl_error;
+  logic                   golden_ctrl_unusable;
+  logic                   scrub_ctrl_sweep_done;
 
   assign icache_ctrl_token_take = pair_arb_token_take_o != '0;
 
-  mln_pair_ctrl u_pair_ctrl (
-    .clk_i                   (clk_i),
-    .rst_ni                  (rst_ni),
-    .regs_ctrl_i             (regs_pair_ctrl_i),
-    .ctrl_regs_status_o      (pair_regs_status_o),
-    .cmp_ctrl_mismatch_i     (cmp_mismatch),
-    .cmp_ctrl_mask_i         (cmp_mask),
-    .arb_ctrl_overdraw_i     (arb_pair_overdraw_i),
-    .icache_ctrl_token_take_i(icache_ctrl_token_take),
-    .icache_ctrl_busy_i      (icache_ctrl_busy),
-    .sb_ctrl_busy_i          (sb_ctrl_busy),
-    .cq_ctrl_empty_i         (cq_empty),
-    .ctrl_run_o              (ctrl_run),
-    .ctrl_fence_o            (ctrl_fence),
-    .ctrl_clear_o            (ctrl_clear),
-    .ctrl_fcu_event_o        (ctrl_fcu_event)
+  mln_pair_ctrl #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_pair_ctrl (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .regs_ctrl_i               (regs_pair_ctrl_i),
+    .regs_ctrl_retry_window_i  (cfg_i.retry_window),
+    .ctrl_regs_status_o        (pair_regs_status_o),
+    .cmp_ctrl_mismatch_i       (cmp_mismatch),
+    .cmp_ctrl_mask_i           (cmp_mask),
+    .arb_ctrl_overdraw_i       (arb_pair_overdraw_i),
+    .sb_ctrl_replay_fault_i    (sb_ctrl_replay_fault),
+    .icache_ctrl_token_take_i  (icache_ctrl_token_take),
+    .icache_ctrl_busy_i        (icache_ctrl_busy),
+    .sb_ctrl_busy_i            (sb_ctrl_busy),
+    .cq_ctrl_empty_i           (cq_empty),
+    .cmp_ctrl_commit_i         (cmp_commit),
+    .golden_ctrl_init_done_i   (golden_ctrl_init_done),
+    .golden_ctrl_restore_last_i(golden_core_restore.valid && golden_core_restore.last),
+    .golden_ctrl_error_i       (golden_ctrl_error),
+    .golden_ctrl_unusable_i    (golden_ctrl_unusable),
+    .ctrl_golden_init_o        (ctrl_golden_init),
+    .ctrl_golden_restore_o     (ctrl_restore),
+    .scrub_ctrl_sweep_done_i   (scrub_ctrl_sweep_done),
+    .ctrl_run_o                (ctrl_run),
+    .ctrl_fence_o              (ctrl_fence),
+    .ctrl_clear_o              (ctrl_clear),
+    .ctrl_fcu_event_o          (ctrl_fcu_event)
   );
 
   assign pair_arb_run_o   = ctrl_run;
@@ -95,6 +132,7 @@ module mln_pair
   mln_fetch_req_t core_icache_req;
   logic           sb_core_ready;
   mln_load_rsp_t  sb_core_load_rsp;
+  logic           sb_core_irq_defer;
   mln_data_req_t  core_sb_req;
 
   assign core_main   = core_pair_i[ROLE_MAIN];
@@ -112,6 +150,9 @@ module mln_pair
     main_in.data_ready      = sb_core_ready && port_open;
     main_in.load_rsp        = sb_core_load_rsp;
     main_in.load_rsp.valid  = sb_core_load_rsp.valid && ctrl_run;
+    main_in.restore         = golden_core_restore;
+    main_in.restore.valid   = golden_core_restore.valid && ctrl_restore;
+    main_in.irq_defer       = sb_core_irq_defer;
   end
 
   assign fetch_accept = core_main.fetch_req.valid && main_in.fetch_ready;
@@ -155,6 +196,9 @@ module mln_pair
   logic        cmp_data_verified;
   mln_retire_t cmp_retire;
 
+  // A rollback has no pair clear, so the comparator is also cleared in every
+  // cycle of RESTORE. That releases the mismatch latch before the cores run.
+
   // Compared fetches have no user without rollback
   /* verilator lint_off UNUSEDSIGNAL */
   logic        cmp_fetch_verified;
@@ -165,7 +209,7 @@ module mln_pair
     .rst_ni                 (rst_ni),
     .ctrl_cmp_run_i         (ctrl_run),
     .ctrl_cmp_fence_i       (ctrl_fence),
-    .ctrl_cmp_clear_i       (ctrl_clear),
+    .ctrl_cmp_clear_i       (ctrl_clear || ctrl_restore),
     .core_cmp_main_i        (core_main),
     .core_cmp_shadow_i      (core_shadow),
     .pair_cmp_fetch_accept_i(fetch_accept),
@@ -178,6 +222,8 @@ module mln_pair
     .cmp_data_verified_o    (cmp_data_verified),
     .cmp_retire_o           (cmp_retire)
   );
+
+  assign cmp_commit = cmp_retire.valid && cmp_retire.last;
 
   // ==========================================================================
   // Commit queue
@@ -200,27 +246,32 @@ module mln_pair
   mln_rd_req_t sb_arb_rd_req;
   mln_event_t  sb_fcu_event;
 
-  mln_store_buffer u_store_buffer (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .cfg_i             (cfg_i),
-    .ctrl_sb_run_i     (ctrl_run),
-    .ctrl_sb_fence_i   (ctrl_fence),
-    .ctrl_sb_clear_i   (ctrl_clear),
-    .cmp_sb_block_i    (cmp_read_block),
-    .sb_ctrl_busy_o    (sb_ctrl_busy),
-    .core_sb_req_i     (core_sb_req),
-    .sb_core_ready_o   (sb_core_ready),
-    .sb_core_load_rsp_o(sb_core_load_rsp),
-    .cmp_sb_verify_i   (cmp_data_verified),
-    .cmp_sb_retire_i   (cmp_retire),
-    .sb_axi_wr_req_o   (pair_axi_wr_req_o),
-    .axi_sb_wr_ready_i (axi_pair_wr_ready_i),
-    .axi_sb_wr_rsp_i   (axi_pair_wr_rsp_i),
-    .sb_arb_rd_req_o   (sb_arb_rd_req),
-    .arb_sb_grant_i    (arb_pair_grant_i[RD_KIND_DEV]),
-    .axi_sb_rd_rsp_i   (axi_pair_rd_rsp_i),
-    .sb_fcu_event_o    (sb_fcu_event)
+  mln_store_buffer #(
+    .ROLLBACK_EN(ROLLBACK_EN)
+  ) u_store_buffer (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .cfg_i                 (cfg_i),
+    .ctrl_sb_run_i         (ctrl_run),
+    .ctrl_sb_fence_i       (ctrl_fence),
+    .ctrl_sb_clear_i       (ctrl_clear),
+    .ctrl_sb_restore_i     (ctrl_restore),
+    .cmp_sb_block_i        (cmp_read_block),
+    .sb_ctrl_busy_o        (sb_ctrl_busy),
+    .sb_ctrl_replay_fault_o(sb_ctrl_replay_fault),
+    .core_sb_req_i         (core_sb_req),
+    .sb_core_ready_o       (sb_core_ready),
+    .sb_core_load_rsp_o    (sb_core_load_rsp),
+    .sb_core_irq_defer_o   (sb_core_irq_defer),
+    .cmp_sb_verify_i       (cmp_data_verified),
+    .cmp_sb_retire_i       (cmp_retire),
+    .sb_axi_wr_req_o       (pair_axi_wr_req_o),
+    .axi_sb_wr_ready_i     (axi_pair_wr_ready_i),
+    .axi_sb_wr_rsp_i       (axi_pair_wr_rsp_i),
+    .sb_arb_rd_req_o       (sb_arb_rd_req),
+    .arb_sb_grant_i        (arb_pair_grant_i[RD_KIND_DEV]),
+    .axi_sb_rd_rsp_i       (axi_pair_rd_rsp_i),
+    .sb_fcu_event_o        (sb_fcu_event)
   );
 
   // ==========================================================================
@@ -231,8 +282,9 @@ module mln_pair
   mln_event_t                   icache_fcu_fetch_event;
   mln_event_t                   icache_fcu_fill_event;
   mln_event_t                   icache_fcu_scrub_event;
+  mln_scrub_req_t               scrub_icache_req;
 
-  // The scrubber port is idle until the scrubber is built
+  // Without the scrubber the acknowledge has no reader
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         icache_scrub_ack;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -255,12 +307,72 @@ module mln_pair
     .arb_icache_grant_i      (arb_pair_grant_i[FILL_SLOTS-1:0]),
     .axi_icache_rd_rsp_i     (axi_pair_rd_rsp_i),
     .icache_arb_token_take_o (pair_arb_token_take_o),
-    .scrub_icache_req_i      ('0),
+    .scrub_icache_req_i      (scrub_icache_req),
     .icache_scrub_ack_o      (icache_scrub_ack),
     .icache_fcu_fetch_event_o(icache_fcu_fetch_event),
     .icache_fcu_fill_event_o (icache_fcu_fill_event),
     .icache_fcu_scrub_event_o(icache_fcu_scrub_event)
   );
+
+  // ==========================================================================
+  // Golden file
+  // ==========================================================================
+
+  if (ROLLBACK_EN) begin : g_golden
+    mln_golden_file u_golden_file (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .boot_golden_pc_i       (boot_addr_i),
+      .ctrl_golden_init_i     (ctrl_golden_init),
+      .golden_ctrl_init_done_o(golden_ctrl_init_done),
+      .ctrl_golden_restore_i  (ctrl_restore),
+      .golden_core_restore_o  (golden_core_restore),
+      .golden_ctrl_error_o    (golden_ctrl_error),
+      .golden_ctrl_unusable_o (golden_ctrl_unusable),
+      .cq_golden_commit_i     (pair_trace_o),
+      .scrub_golden_req_i     (scrub_golden_req),
+      .golden_scrub_ack_o     (golden_scrub_ack),
+      .golden_scrub_event_o   (golden_scrub_event)
+    );
+  end else begin : g_no_golden
+    assign golden_ctrl_init_done = 1'b1;
+    assign golden_core_restore   = '0;
+    assign golden_ctrl_error     = '0;
+    assign golden_ctrl_unusable  = 1'b0;
+    assign golden_scrub_ack      = 1'b0;
+    assign golden_scrub_event    = '0;
+  end
+
+  // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  mln_event_t scrub_fcu_event;
+
+  if (SCRUBBER_EN) begin : g_scrubber
+    mln_scrubber #(
+      .GOLDEN_EN(ROLLBACK_EN)
+    ) u_scrubber (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg_i),
+      .ctrl_scrub_clear_i     (ctrl_clear),
+      .ctrl_scrub_pause_i     (ctrl_restore),
+      .scrub_icache_req_o     (scrub_icache_req),
+      .icache_scrub_ack_i     (icache_scrub_ack),
+      .icache_scrub_event_i   (icache_fcu_scrub_event),
+      .scrub_golden_req_o     (scrub_golden_req),
+      .golden_scrub_ack_i     (golden_scrub_ack),
+      .golden_scrub_event_i   (golden_scrub_event),
+      .scrub_fcu_event_o      (scrub_fcu_event),
+      .scrub_ctrl_sweep_done_o(scrub_ctrl_sweep_done)
+    );
+  end else begin : g_no_scrubber
+    assign scrub_icache_req      = '0;
+    assign scrub_golden_req      = '0;
+    assign scrub_fcu_event       = icache_fcu_scrub_event;
+    assign scrub_ctrl_sweep_done = 1'b0;
+  end
 
   // ==========================================================================
   // Read requests
@@ -291,7 +403,7 @@ module mln_pair
     pair_fcu_event_o[EVT_SRC_FILL]  = icache_fcu_fill_event;
     pair_fcu_event_o[EVT_SRC_STORE] = sb_fcu_event;
     pair_fcu_event_o[EVT_SRC_CTRL]  = ctrl_fcu_event;
-    pair_fcu_event_o[EVT_SRC_SCRUB] = icache_fcu_scrub_event;
+    pair_fcu_event_o[EVT_SRC_SCRUB] = scrub_fcu_event;
   end
 
 endmodule

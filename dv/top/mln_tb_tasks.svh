@@ -15,6 +15,8 @@ localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_LO    = 12'h018;
 localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_HI    = 12'h01C;
 localparam logic [APB_ADDR_W-1:0] REG_ARB_WEIGHT     = 12'h020;
 localparam logic [APB_ADDR_W-1:0] REG_BUCKET         = 12'h024;
+localparam logic [APB_ADDR_W-1:0] REG_RETRY_WINDOW   = 12'h028;
+localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h02C;
 localparam logic [APB_ADDR_W-1:0] REG_PAIR_BASE      = 12'h100;
 localparam logic [APB_ADDR_W-1:0] REG_PAIR_STRIDE    = 12'h040;
 
@@ -25,12 +27,14 @@ localparam logic [APB_ADDR_W-1:0] RECORD_W0          = 12'h0C;
 localparam logic [APB_ADDR_W-1:0] RECORD_W1          = 12'h10;
 localparam logic [APB_ADDR_W-1:0] RECORD_W2          = 12'h14;
 localparam logic [APB_ADDR_W-1:0] RECORD_POP         = 12'h18;
+localparam logic [APB_ADDR_W-1:0] PAIR_RECOVERY      = 12'h1C;
 localparam logic [APB_ADDR_W-1:0] COUNTER_BASE       = 12'h20;
 
 localparam logic [31:0]           ID_VALUE           = 32'h4D4C_4E31;
-localparam logic [31:0]           BUILD_VALUE        = 32'h0000_0040;
+localparam logic [31:0]           BUILD_VALUE        = {30'h0000_0010, SCRUBBER_EN, ROLLBACK_EN};
 localparam logic [31:0]           STATUS_AFTER_RESET = 32'h0000_8000;
 localparam logic [31:0]           STATUS_RUNNING     = 32'h0000_8001;
+localparam logic [31:0]           STATUS_IRQ_ERROR   = 32'h0002_0000;
 
 localparam logic [31:0]           CTRL_RESET         = 32'h1;
 localparam logic [31:0]           CTRL_HOLD          = 32'h2;
@@ -85,7 +89,8 @@ task automatic load_programs();
   end
 endtask
 
-// Takes effect at the pair's next release from reset
+// Takes effect at the pair's next release from reset, and so does the boot
+// address that tb_top derives from the program
 function automatic void assign_program(int unsigned pair, string name);
   if (name == "") begin
     pair_program[pair] = null;
@@ -165,6 +170,71 @@ function automatic void randomize_traffic();
            core_gap_percent);
 endfunction
 
+
+// ============================================================================
+// Shadow fault plans
+// ============================================================================
+
+localparam mln_tb_fault_e FAULT_FIELDS[7] = '{
+    FAULT_FETCH_ADDR,
+    FAULT_DATA_ADDR,
+    FAULT_DATA_WDATA,
+    FAULT_RETIRE_PC,
+    FAULT_RETIRE_NEXT_PC,
+    FAULT_RETIRE_VALUE,
+    FAULT_RETIRE_DROP
+};
+
+// One bit of the field. Fetch addresses keep bits [2:0] at zero.
+function automatic bit [63:0] fault_mask(mln_tb_fault_e field);
+  case (field)
+    FAULT_FETCH_ADDR: return 64'h1 << rng.range(3, ADDR_W - 1);
+    FAULT_DATA_ADDR:  return 64'h1 << rng.below(ADDR_W);
+    default:          return 64'h1 << rng.below(64);
+  endcase
+endfunction
+
+// A planned fault fires on the first output of its channel at least offset
+// records past the pair's latest restore point (its start for the first).
+function automatic void plan_fault(int unsigned pair, mln_tb_fault_e field, int unsigned offset);
+  fault_plan[pair].push_back(fault_on_record(field, offset, fault_mask(field)));
+endfunction
+
+// Faults in groups of one to three close together, each group far enough
+// from the last for the retry count to clear (window is RETRY_WINDOW), so
+// that random plans never reach HELD.
+function automatic void plan_random_faults(int unsigned pair, int unsigned count,
+                                           int unsigned window, int unsigned first_max = 600,
+                                           int unsigned gap_max = 2500);
+  int unsigned in_group;
+  int unsigned group_size;
+  fault_plan[pair].delete();
+  in_group   = 0;
+  group_size = 0;
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned offset;
+    if (i == 0) begin
+      offset = rng.below(first_max + 1);
+    end else if (in_group < group_size) begin
+      offset = rng.chance(40) ? 0 : rng.range(1, 6);
+    end else begin
+      offset   = 2 * window + 16 + rng.below(gap_max + 1);
+      in_group = 0;
+    end
+    if (in_group == 0) group_size = rng.range(1, RETRY_LIMIT);
+    in_group++;
+    plan_fault(pair, FAULT_FIELDS[rng.below(7)], offset);
+  end
+endfunction
+
+function automatic void clear_fault_plans();
+  for (int p = 0; p < NUM_PAIRS; p++) begin
+    fault_plan[p].delete();
+    shadow_fault[p].armed = 1'b0;
+    faults_fired[p] = 0;
+  end
+  fault_fields_fired.delete();
+endfunction
 
 // ============================================================================
 // Reset
