@@ -10,6 +10,9 @@ module mln_apb_regs
 ) (
   input logic clk_i,
   input logic rst_ni,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic reset_regs_ready_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // APB4 slave
   input  logic                    apb_psel_i,

@@ -10,6 +10,7 @@ module mln_fault_unit
 ) (
   input logic clk_i,
   input logic rst_ni,
+  input logic reset_regs_ready_i,
 
   // Pairs and arbiter
   input  mln_event_t       [NUM_PAIRS-1:0][EVT_SRC_N-1:0] pair_fcu_event_i,
@@ -98,6 +99,7 @@ module mln_fault_unit
   ) u_apb_regs (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .reset_regs_ready_i  (reset_regs_ready_i),
     .apb_psel_i          (apb_psel_i),
     .apb_penable_i       (apb_penable_i),
     .apb_pwrite_i        (apb_pwrite_i),

@@ -84,6 +84,7 @@ module mln_regs_tb;
   mln_fault_unit dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
+    .reset_regs_ready_i(rst_n),
     .pair_fcu_event_i  (events),
     .pair_regs_status_i(status),
     .arb_regs_demoted_i(demoted),
