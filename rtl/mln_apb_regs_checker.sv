@@ -86,25 +86,29 @@ module mln_apb_regs_checker
   // Recovery counters
   // ==========================================================================
 
-  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_recovery
-    logic [APB_DATA_W-1:0] expected;
+  // The expected counts sit outside the generate loop, because Verilator 5.052
+  // reports false failures when $past reads a variable declared inside it.
+  logic [NUM_PAIRS-1:0][APB_DATA_W-1:0] recovery_expected;
 
-    // Clear first, then one saturating step per field
-    always_comb begin
-      expected = clear_q[p] ? '0 : recovery_q[p];
-      if (pair_regs_status_i[p].rollback_started && (expected[7:0] != '1)) begin
-        expected[7:0] = expected[7:0] + 8'd1;
+  // Clear first, then one saturating step per field
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      recovery_expected[p] = clear_q[p] ? '0 : recovery_q[p];
+      if (pair_regs_status_i[p].rollback_started && (recovery_expected[p][7:0] != '1)) begin
+        recovery_expected[p][7:0] = recovery_expected[p][7:0] + 8'd1;
       end
-      if (pair_regs_status_i[p].restore_done && (expected[15:8] != '1)) begin
-        expected[15:8] = expected[15:8] + 8'd1;
+      if (pair_regs_status_i[p].restore_done && (recovery_expected[p][15:8] != '1)) begin
+        recovery_expected[p][15:8] = recovery_expected[p][15:8] + 8'd1;
       end
-      if (pair_regs_status_i[p].sweep_done && (expected[31:16] != '1)) begin
-        expected[31:16] = expected[31:16] + 16'd1;
+      if (pair_regs_status_i[p].sweep_done && (recovery_expected[p][31:16] != '1)) begin
+        recovery_expected[p][31:16] = recovery_expected[p][31:16] + 16'd1;
       end
     end
+  end
 
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_recovery
     a_recovery_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> recovery_q[p] == $past(expected));
+      1'b1 |=> recovery_q[p] == $past(recovery_expected[p]));
 
     a_recovery_clear_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_q[p] |=> recovery_q[p] == {15'd0, $past(pair_regs_status_i[p].sweep_done),
