@@ -1024,10 +1024,9 @@ same cycle. A pair that writes alone can issue one store per cycle.
 
 Buffer space for each ID is reserved before its request is issued.
 ``axi_r_ready_o`` and ``axi_b_ready_o`` are therefore high in all cycles outside
-reset. Both are driven directly from a flop. R beats of different IDs may
-interleave in any way, and responses are routed by ID. R beats reach the pairs
-in their handshake cycle, without a register. The master makes no exclusive or
-locked access.
+reset. R beats of different IDs may interleave in any way, and responses are
+routed by ID. R beats reach the pairs in their handshake cycle, without a
+register. The master makes no exclusive or locked access.
 
 9  Background Scrubber
 ======================
@@ -1375,7 +1374,8 @@ Output                                    Value
 
 In the first cycle after the block leaves reset, an APB4 access completes
 without wait states and reads the reset values, and RREADY and BREADY are
-high. In the first cycle of RUN after a block or pair reset, the main core's
+high. PREADY, RREADY and BREADY are driven directly from a flop that copies
+the last stage of the reset synchronizer. In the first cycle of RUN after a block or pair reset, the main core's
 ``rst_n``, ``fetch_ready`` and ``data_ready`` are high, and a fetch or store
 presented in that cycle is accepted. The cache is empty then, and the first
 fetch misses. After a pair reset ``PAIR_STATUS`` shows RUN, a full bucket and

@@ -85,10 +85,6 @@ run. The table introduces each with its detail.
 =========================================  ================================================================
 Point                                      Detail
 =========================================  ================================================================
-PREADY on the reset net                    RREADY and BREADY are driven from a copy of the synchronizer's
-                                           last stage. PREADY still follows the synchronized reset and
-                                           carries the delay of the reset buffer tree after layout, until
-                                           the register block takes the same flop through a port.
 Scrub port timing                          The cache's scrub port is tied off in this build, so synthesis
                                            removes its logic. Synthesized alone with the top-level port
                                            budget, the cache misses 575 MHz by about 150 ps on the path from

@@ -10,9 +10,7 @@ module mln_apb_regs
 ) (
   input logic clk_i,
   input logic rst_ni,
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic reset_regs_ready_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // APB4 slave
   input  logic                    apb_psel_i,
@@ -504,7 +502,7 @@ module mln_apb_regs
   assign regs_fcu_clear_o = clear_q;
 
   assign apb_prdata_o  = (access && !apb_pwrite_i) ? read_data : '0;
-  assign apb_pready_o  = ready;
+  assign apb_pready_o  = reset_regs_ready_i;
   assign apb_pslverr_o = slave_error;
 
 endmodule

@@ -186,6 +186,7 @@ module mln_dcls_top
   ) u_fault_unit (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
+    .reset_regs_ready_i (reset_ready),
     .pair_fcu_event_i   (pair_fcu_event),
     .pair_regs_status_i (pair_regs_status),
     .arb_regs_demoted_i (arb_regs_demoted),

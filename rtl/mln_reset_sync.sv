@@ -9,14 +9,19 @@ module mln_reset_sync (
     output logic ready_o
 );
 
-  logic [1:0] sync_q;
-  logic       ready_q;
+  logic first_q;
+  logic last_q;
+  logic ready_q;
 
+  // Stages kept as separate flops, because the last one drives asynchronous
+  // resets and the first one only data inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= '0;
+      first_q <= 1'b0;
+      last_q  <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      first_q <= 1'b1;
+      last_q  <= first_q;
     end
   end
 
@@ -27,11 +32,11 @@ module mln_reset_sync (
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= sync_q[0];
+      ready_q <= first_q;
     end
   end
 
-  assign rst_no  = sync_q[1];
+  assign rst_no  = last_q;
   assign ready_o = ready_q;
 
 endmodule
