@@ -55,11 +55,13 @@ module mln_dcls_top
   // ==========================================================================
 
   logic rst_sync_n;
+  logic reset_ready;
 
   mln_reset_sync u_reset_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_sync_n)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .rst_no  (rst_sync_n),
+    .ready_o (reset_ready)
   );
 
   // ==========================================================================
@@ -77,6 +79,7 @@ module mln_dcls_top
   mln_rd_issue_t                                  arb_axi_rd;
   logic                                           axi_arb_ar_free;
   logic             [NUM_PAIRS-1:0]               axi_arb_rd_done;
+  logic             [NUM_PAIRS-1:0]               axi_arb_fill_clean;
   mln_rd_rsp_t      [NUM_PAIRS-1:0]               axi_pair_rd_rsp;
 
   logic             [NUM_PAIRS-1:0][1:0]          pair_arb_token_take;
@@ -138,6 +141,7 @@ module mln_dcls_top
     .arb_axi_rd_o          (arb_axi_rd),
     .axi_arb_ar_free_i     (axi_arb_ar_free),
     .axi_arb_rd_done_i     (axi_arb_rd_done),
+    .axi_arb_fill_clean_i  (axi_arb_fill_clean),
     .pair_arb_token_take_i (pair_arb_token_take),
     .arb_pair_overdraw_o   (arb_pair_overdraw),
     .arb_regs_demoted_o    (arb_regs_demoted),
@@ -151,9 +155,11 @@ module mln_dcls_top
   mln_axi_master u_axi_master (
     .clk_i               (clk_i),
     .rst_ni              (rst_sync_n),
+    .reset_axi_ready_i   (reset_ready),
     .arb_axi_rd_i        (arb_axi_rd),
     .axi_arb_ar_free_o   (axi_arb_ar_free),
     .axi_arb_rd_done_o   (axi_arb_rd_done),
+    .axi_arb_fill_clean_o(axi_arb_fill_clean),
     .axi_pair_rd_rsp_o   (axi_pair_rd_rsp),
     .pair_axi_wr_req_i   (pair_axi_wr_req),
     .axi_pair_wr_ready_o (axi_pair_wr_ready),
@@ -180,6 +186,7 @@ module mln_dcls_top
   ) u_fault_unit (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
+    .reset_regs_ready_i (reset_ready),
     .pair_fcu_event_i   (pair_fcu_event),
     .pair_regs_status_i (pair_regs_status),
     .arb_regs_demoted_i (arb_regs_demoted),
