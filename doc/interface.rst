@@ -1312,12 +1312,14 @@ Model              Level        Contents                                        
                                 two entries, replay slot, AXI reads and writes
                                 with responses, pair controller with fence,
                                 drain and restore, two faults on any message
-``pipeline.m``     cycle        the same core pair running three stores, a       1568    < 0.1 s   no error
+``pipeline.m``     cycle        the same core pair running three stores, a       1695    < 0.5 s   no error
                                 two-record instruction and two device loads,
                                 two-cycle delay lines, compare with latch,
                                 store buffer of two entries with its full
-                                stall, commit queue of two entries, replay
-                                slot, device load issue, two faults
+                                stall, commit queue of two entries, golden
+                                write at the commit queue output, restore of
+                                two golden words to both cores, replay slot,
+                                device load issue, two faults
 =================  ===========  ===============================================  ======  ========  =======
 
 Both models check that no unverified store is written, that each verified
@@ -1365,8 +1367,11 @@ buckets, the scrubber, golden-file ECC errors, the retry window K, interrupts
 reset. The message model uses a retry limit of one, so that a second mismatch
 reaches HELD, and bounds the main core's lead over the shadow core to two
 outputs. The cycle model compares the data and retire channels only, uses
-buffers of two entries instead of eight and four, at most two records per
-instruction, and a restore of two cycles instead of 81.
+buffers of two entries instead of eight and four, and at most two records per
+instruction. Its golden state is the PC and one register (r1, written by
+committed loads), and its restore sends these two words, one per cycle,
+instead of 81. A core in reset keeps its state except for the words it
+receives, and the model checks the state of each core as it leaves reset.
 
 15.3  Findings
 --------------

@@ -10,9 +10,11 @@ const
   FAULT_BUDGET   : 2;
   SB_DEPTH       : 2;
   CQ_DEPTH       : 2;
-  -- Cycles both cores stay in reset between the drain and RUN. The real
-  -- restore takes 81 or more; the comparator needs at least the skew.
-  RESTORE_CYCLES : 2;
+  -- Golden words streamed in RESTORE, one per cycle: the PC, then r1. The
+  -- real restore sends 81; the comparator needs at least the skew.
+  RESTORE_WORDS : 2;
+  WORD_PC       : 0;
+  WORD_R1       : 1;
 
   -- Program: three stores, a two-record instruction, two device loads, the
   -- end. Each load goes out with the final record of the instruction before.
@@ -39,7 +41,7 @@ type
   value_t   : 0..3;
   sub_t     : 0..1;
   record_t  : 0..RECORDS;
-  restore_t : 0..RESTORE_CYCLES;
+  restore_t : 0..RESTORE_WORDS-1;
 
   pair_state_e : enum { PAIR_RUN, PAIR_DRAIN, PAIR_RESTORE };
   sb_state_e   : enum { SB_UNCOMPARED, SB_VERIFIED, SB_ISSUED };
@@ -76,8 +78,10 @@ type
     data_ready : boolean;
     rsp_valid  : boolean;
     rsp_value  : value_t;
-    restore_pc : instr_t;
-    restore_r1 : value_t;
+    restore_valid  : boolean;
+    restore_target : restore_t;
+    restore_pc     : instr_t;
+    restore_r1     : value_t;
   end;
 
   core_t : record
@@ -191,6 +195,17 @@ begin
   return 0;
 end;
 
+-- r1 after the first n records, written by the last committed load
+function expected_r1(n : record_t) : value_t;
+begin
+  if n >= 7 then
+    return device_value(I_LOAD_B);
+  elsif n >= 6 then
+    return device_value(I_LOAD_A);
+  end;
+  return 0;
+end;
+
 -- Next PC after the first n records
 function expected_next(n : record_t) : instr_t;
 begin
@@ -276,9 +291,15 @@ end;
 procedure core_step(var c : core_t; i : in_t);
 begin
   if !i.rst_n then
+    -- A core in reset keeps its state except for the golden words it receives
+    if i.restore_valid then
+      if i.restore_target = WORD_PC then
+        c.pc := i.restore_pc;
+      else
+        c.r1 := i.restore_r1;
+      end;
+    end;
     c.running     := false;
-    c.pc          := i.restore_pc;
-    c.r1          := i.restore_r1;
     c.sub         := 0;
     c.load_sent   := false;
     c.have_rsp    := false;
@@ -286,6 +307,8 @@ begin
     return;
   end;
   if !c.running then
+    assert c.pc = expected_next(trace_count) & c.r1 = expected_r1(trace_count)
+      "core leaves reset with a state other than the last commit's";
     c.running := true;
     return;
   end;
@@ -454,8 +477,10 @@ begin
   in_main.data_ready := pair = PAIR_RUN & !latched & !mismatch & sb_count < SB_DEPTH;
   in_main.rsp_valid  := rsp_valid;
   in_main.rsp_value  := rsp_valid ? rsp_value : 0;
-  in_main.restore_pc := golden_next;
-  in_main.restore_r1 := golden_r1;
+  in_main.restore_valid  := pair = PAIR_RESTORE;
+  in_main.restore_target := restore_count;
+  in_main.restore_pc     := golden_next;
+  in_main.restore_r1     := golden_r1;
   in_shadow := input_delay[1];
 
   out_main   := core_output(core[0], in_main);
@@ -650,7 +675,7 @@ begin
       restore_count := 0;
     end;
   case PAIR_RESTORE:
-    if restore_count + 1 = RESTORE_CYCLES then
+    if restore_count + 1 = RESTORE_WORDS then
       pair    := PAIR_RUN;
       latched := false;
       clear_compare();
@@ -710,8 +735,10 @@ begin
     input_delay[i].data_ready := false;
     input_delay[i].rsp_valid  := false;
     input_delay[i].rsp_value  := 0;
-    input_delay[i].restore_pc := I_STORE_A;
-    input_delay[i].restore_r1 := 0;
+    input_delay[i].restore_valid  := false;
+    input_delay[i].restore_target := WORD_PC;
+    input_delay[i].restore_pc     := I_STORE_A;
+    input_delay[i].restore_r1     := 0;
   end;
   clear_compare();
   pair          := PAIR_RUN;
@@ -760,3 +787,6 @@ cover "second device load issued"
 
 cover "fence while a verified store waits"
   pair = PAIR_DRAIN & sb_count > 0;
+
+cover "restore of r1 written by a committed load"
+  pair = PAIR_RESTORE & restore_count = WORD_R1 & golden_r1 != 0;
