@@ -1284,9 +1284,11 @@ eight tokens). Everything from 0x200 up is unmapped, as are 0x008, 0x00C and
 0x030 to 0x0FC. A pop of an empty queue has no effect.
 
 ``RECOVERY`` counts the recoveries of the pair. A rollback is counted when the
-pair enters RESTORE, and a restore when the pair leaves RESTORE for RUN, so a
-restore that ends in HELD is not counted. A sweep is counted when the
-scrubber completes a sweep (section 9). Each field saturates at its largest
+pair enters RESTORE from the drain of a mismatch, and a restore when the
+restore of such a rollback ends in RUN, so a restore that ends in HELD is not
+counted. The restore of the reset state after a block or pair reset counts in
+neither field. A sweep is counted when the scrubber completes a sweep
+(section 9). Each field saturates at its largest
 value (255, 255 and 65535). A count made in cycle e is visible in the register
 from cycle e+1. ``PAIR_CTRL.CLR_COUNTERS`` clears the three fields, and a
 rollback, restore or sweep in the cycle in which the clear acts is counted

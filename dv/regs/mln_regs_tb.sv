@@ -989,8 +989,9 @@ module mln_regs_tb;
     logic       restore;
   } state_step_t;
 
-  // Three rollbacks, a fourth mismatch that ends in HELD, a pair reset, and a
-  // golden double-bit error in RUN that marks the state unusable
+  // Restore of the reset state, three rollbacks, a fourth mismatch that ends in
+  // HELD, a pair reset, and a golden double-bit error in RUN that marks the
+  // state unusable. Only the rollbacks of a mismatch drain pulse.
   task automatic test_pair_states();
     state_step_t steps[$];
     logic        fatal;
@@ -998,6 +999,8 @@ module mln_regs_tb;
     int          rollbacks;
     int          restores;
 
+    steps.push_back('{3'd0, 2'd0, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd3, 2'd0, 1'b0, 1'b0, 1'b0});
     steps.push_back('{3'd1, 2'd0, 1'b0, 1'b0, 1'b0});
     for (int retry = 0; retry < 3; retry++) begin
       steps.push_back('{3'd2, 2'(retry), 1'b0, 1'b0, 1'b0});
@@ -1008,6 +1011,7 @@ module mln_regs_tb;
     steps.push_back('{3'd4, 2'd3, 1'b0, 1'b0, 1'b0});
     steps.push_back('{3'd2, 2'd3, 1'b0, 1'b0, 1'b0});
     steps.push_back('{3'd0, 2'd0, 1'b0, 1'b0, 1'b0});
+    steps.push_back('{3'd3, 2'd0, 1'b0, 1'b0, 1'b0});
     steps.push_back('{3'd1, 2'd0, 1'b0, 1'b0, 1'b0});
     steps.push_back('{3'd1, 2'd0, 1'b1, 1'b0, 1'b0});
     steps.push_back('{3'd2, 2'd0, 1'b1, 1'b0, 1'b0});
