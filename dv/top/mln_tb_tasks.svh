@@ -293,6 +293,18 @@ task automatic read_counter(int unsigned pair, mln_event_e kind, output int unsi
   value = 32'(kind[0] ? data[31:16] : data[15:0]);
 endtask
 
+// RECOVERY counts rollbacks that entered RESTORE after a mismatch drain and
+// the restores of those that reached RUN
+task automatic expect_recovery(int unsigned pair, int unsigned rollbacks, int unsigned restores);
+  logic [31:0] data;
+  reg_read(pair_reg(pair, PAIR_RECOVERY), data);
+  if (32'(data[7:0]) != ((rollbacks > 255) ? 255 : rollbacks) ||
+      32'(data[15:8]) != ((restores > 255) ? 255 : restores)) begin
+    fail($sformatf("pair %0d: RECOVERY %h, expected %0d rollbacks and %0d restores", pair, data,
+                   rollbacks, restores));
+  end
+endtask
+
 // Reads and removes every queued record of a pair
 task automatic pop_records(int unsigned pair, output tb_record_t records[$],
                            output int unsigned lost);

@@ -76,5 +76,6 @@ task automatic test_rollback_csr_restore();
       fail($sformatf("pair %0d: %0d events of type %s", pair, counts[k], mln_event_e'(k)));
     end
   end
+  expect_recovery(pair, FAULTS, FAULTS);
   corner_check_others(pair, 1'b1);
 endtask

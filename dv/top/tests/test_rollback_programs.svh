@@ -56,6 +56,7 @@ task automatic check_rollback_events(int unsigned pair, tb_flip_log log);
   end
 
   reg_expect(pair_reg(pair, PAIR_STATUS), 32'(PAIR_RUN), 32'h7);
+  expect_recovery(pair, faults_fired[pair], faults_fired[pair]);
   if (pair_ref[pair].rollbacks != faults_fired[pair] ||
       pair_ref[pair].releases != faults_fired[pair] + 1) begin
     fail($sformatf(

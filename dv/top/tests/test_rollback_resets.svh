@@ -145,7 +145,16 @@ task automatic run_rollback_reset(bit block, mln_pair_state_e state);
       fail($sformatf("pair %0d released %0d times after the pair reset", pair,
                      pair_ref[pair].releases - releases_before[pair]));
     end
+
+    // A drain joined by the pair reset never reaches RESTORE, and a restore
+    // cut by it does not complete
+    case (state)
+      PAIR_DRAIN:   expect_recovery(pair, 0, 0);
+      PAIR_RESTORE: expect_recovery(pair, 1, 0);
+      default:      expect_recovery(pair, RETRY_LIMIT, RETRY_LIMIT);
+    endcase
   end
+  if (block) expect_recovery(pair, 0, 0);
   $display("pair %0d: fence in cycle %0d, reset %s", pair, fence, restoring ? "in the restore" :
                                                                               "outside the restore");
 endtask

@@ -162,6 +162,7 @@ task automatic test_rollback_retry_limit();
                    pair_ref[pair].releases));
   end
   reg_expect(pair_reg(pair, PAIR_STATUS), STATUS_RUNNING);
+  expect_recovery(pair, RETRY_LIMIT, RETRY_LIMIT);
 endtask
 
 // ============================================================================
@@ -238,4 +239,5 @@ task automatic test_rollback_retry_window();
     fail($sformatf("pair %0d: %0d rollbacks, expected %0d", pair, pair_ref[pair].rollbacks,
                    expected.size()));
   end
+  expect_recovery(pair, expected.size(), expected.size());
 endtask
