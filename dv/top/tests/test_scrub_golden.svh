@@ -3,9 +3,13 @@
 // ============================================================================
 
 // Targets that the hand-made programs never write: f0 to f31 and the CSR
-// slots hold zero from the reset on
+// slots hold zero from the reset on. A write-back to f0 to f31 is dropped
+// when any record writes the register file in the same cycle, so tests that
+// count golden events flip CSR slots, which sit outside it.
 localparam int unsigned SCRUB_QUIET_FIRST = int'(RESTORE_F_BASE);
 localparam int unsigned SCRUB_QUIET_LAST  = int'(RESTORE_COUNT) - 1;
+localparam int unsigned SCRUB_SLOT_FIRST  = int'(RESTORE_CSR_BASE);
+localparam int unsigned SCRUB_RACED_REG   = 5;
 
 // ============================================================================
 // Restart figure
@@ -19,6 +23,7 @@ typedef struct {
 } scrub_restart_t;
 
 bit              scrub_watch_retire [NUM_PAIRS];
+longint unsigned scrub_raced_commits[NUM_PAIRS][$];
 longint unsigned scrub_diverge      [NUM_PAIRS];
 mln_retire_t     scrub_main_retire  [NUM_PAIRS][2];
 
@@ -37,6 +42,10 @@ always @(posedge clk) begin
     end
     scrub_main_retire[p][1] = scrub_main_retire[p][0];
     scrub_main_retire[p][0] = main_retire;
+    if (dcls_trace[p].valid === 1'b1 && dcls_trace[p].rd_valid === 1'b1 &&
+        dcls_trace[p].rd_file == REG_FILE_X && dcls_trace[p].rd_index == 5'(SCRUB_RACED_REG)) begin
+      scrub_raced_commits[p].push_back(cycle);
+    end
   end
 end
 
@@ -132,7 +141,7 @@ task automatic test_scrub_golden_single();
 
   model = new(ROLLBACK_EN);
   pair  = rng.below(NUM_PAIRS);
-  foreach (targets[k]) targets[k] = SCRUB_QUIET_FIRST + 16 * k + rng.below(16);
+  foreach (targets[k]) targets[k] = SCRUB_SLOT_FIRST + 5 * k + rng.below(5);
   program_h = scrub_golden_program("scrub_golden_single", 12_000, hot);
 
   quiet_traffic();
@@ -314,7 +323,6 @@ endfunction
 // which must hold the committed value.
 task automatic test_scrub_golden_race();
   localparam int unsigned TRIALS = 12;
-  localparam int unsigned RACED = 5;
   localparam int unsigned GAP = 4;
   mln_tb_program                program_h;
   tb_scrub_ref                  model;
@@ -328,19 +336,22 @@ task automatic test_scrub_golden_race();
   bit                           seen;
   int unsigned                  found;
   int unsigned                  rollbacks;
+  int unsigned                  raced;
+  int unsigned                  reported;
+  int unsigned                  lost;
   tb_record_t                   records [$];
   scrub_restart_t               restart;
   int unsigned                  expected[EVT_TYPES];
 
   model = new(ROLLBACK_EN);
   pair  = rng.below(NUM_PAIRS);
-  quiet = SCRUB_QUIET_FIRST + rng.below(16);
+  quiet = SCRUB_SLOT_FIRST + rng.below(CSR_SLOTS);
   hot   = corner_line(0, rng.range(0, 127));
 
   program_h = corner_program("scrub_golden_race");
   for (int i = 0; i < 30_000; i++) begin
     int unsigned rd;
-    rd = (i % GAP == 0) ? RACED : 10 + i % 20;
+    rd = (i % GAP == 0) ? SCRUB_RACED_REG : 10 + i % 20;
     scrub_write_reg(program_h, hot + ADDR_W'(8 * (i % 8)), rd, corner_hash(64'(i) ^ 64'(rd)));
   end
 
@@ -353,6 +364,9 @@ task automatic test_scrub_golden_race();
 
   found     = 0;
   rollbacks = 0;
+  raced     = 0;
+  reported  = 0;
+  scrub_raced_commits[pair].delete();
   for (int trial = 0; trial < TRIALS; trial++) begin
     // Phase of the golden scan from two sweeps of the quiet target
     for (int k = 0; k < 2; k++) begin
@@ -368,40 +382,55 @@ task automatic test_scrub_golden_race();
       end
     end
     period    = raised[1] - raised[0];
-    predicted = raised[1] + period - (quiet - RACED);
+    predicted = raised[1] + period - (quiet - SCRUB_RACED_REG);
     if (period > model.sweep_time() + SCRUB_FIND_SLACK || predicted < cycle + 16) begin
       fail($sformatf("trial %0d: golden scan period %0d, next read of target %0d at %0d", trial,
-                     period, RACED, predicted));
+                     period, SCRUB_RACED_REG, predicted));
       return;
     end
 
     // Flip shortly ahead of the raced word's read, at a lead that moves
     // from trial to trial
     scrub_enter_cycle(predicted - 2 - trial % 8);
-    backdoor_golden_flip(pair, RACED, rng.below(ECC_CODE_W));
+    backdoor_golden_flip(pair, SCRUB_RACED_REG, rng.below(ECC_CODE_W));
     scrub_wait_event(pair, 40, found_at, seen);
     if (!seen) continue;
 
-    // Stop the commits at once and restore what was committed
+    // Stop the commits at once and restore what was committed. A dropped
+    // write-back leaves the flip for the restore, which reports it again.
     found++;
     scrub_rollback(pair, restart, 1);
     rollbacks++;
-    scrub_take_records(pair, 2, records, "raced word");
-    if (records.size() == 2) begin
-      model.check_golden(pair, records[0], EVT_GOLDEN_SINGLE, RACED, "raced word");
+    for (int i = 0; i < scrub_raced_commits[pair].size(); i++) begin
+      if (scrub_raced_commits[pair][i] + 3 >= found_at && scrub_raced_commits[pair][i] <= found_at - 1) begin
+        raced++;
+        break;
+      end
+    end
+    wait_cycles(16);
+    pop_records(pair, records, lost);
+    if (records.size() < 2 || records.size() > 3 || lost != 0) begin
+      fail($sformatf("raced word: %0d records and %0d lost, expected 2 or 3", records.size(), lost));
+    end else begin
+      model.check_golden(pair, records[0], EVT_GOLDEN_SINGLE, SCRUB_RACED_REG, "raced word");
       if (records[1].kind != EVT_MISMATCH) fail("second record is not the mismatch");
+      if (records.size() == 3) begin
+        model.check_golden(pair, records[2], EVT_GOLDEN_SINGLE, SCRUB_RACED_REG, "raced word in the restore");
+        reported++;
+      end
     end
     $display("top_scrub_golden_race: trial %0d found the raced word %0d cycles after the prediction",
              trial, found_at - predicted);
     corner_wait_retired(pair, core_retired[pair][ROLE_MAIN] + 100);
   end
-  $display("top_scrub_golden_race: %0d of %0d trials found the raced word", found, TRIALS);
+  $display("top_scrub_golden_race: %0d of %0d trials found the raced word, %0d with a commit to it in the write-back window, %0d reported again by the restore",
+           found, TRIALS, raced, reported);
   if (found == 0) fail("the raced word was never found ahead of a commit");
 
   wait_programs();
 
   expected = '{default: 0};
-  expected[EVT_GOLDEN_SINGLE] = 2 * TRIALS + found;
+  expected[EVT_GOLDEN_SINGLE] = 2 * TRIALS + found + reported;
   expected[EVT_MISMATCH] = rollbacks;
   corner_expect_counters(pair, expected);
   corner_check_others(pair, 1'b0);
