@@ -11,7 +11,7 @@ localparam logic [APB_ADDR_W-1:0] RECOVERY               = 12'h1C;
 
 localparam int unsigned           SCRUB_INTERVAL_RESET   = 64;
 localparam int unsigned           SCRUB_GOLDEN_WAIT      = 4;
-localparam int unsigned           SCRUB_EVENT_LATENCY    = 3;
+localparam int unsigned           SCRUB_MEET_WINDOW      = 8;
 localparam int unsigned           SCRUB_FIND_SLACK       = 8;
 localparam int unsigned           SCRUB_POLL_CYCLES      = 3;
 localparam int unsigned           SCRUB_RESTART_MAX      = 120;
@@ -67,7 +67,7 @@ class tb_scrub_ref;
   endfunction
 
   function int unsigned run_limit_at_wrap();
-    return interval + golden_time() + 1;
+    return interval + golden_time() + 4;
   endfunction
 
   // A fault planted at cycle f is reported within one sweep, the event

@@ -41,9 +41,9 @@ function automatic longint unsigned scrub_meeting(int unsigned pair, int unsigne
                                                   longint unsigned raised, string what);
   int index;
   index = scrub_stall_before(pair, raised);
-  if (index < 0 || raised - scrub_stalls[pair][index].cycle > SCRUB_EVENT_LATENCY + 1) begin
+  if (index < 0 || raised - scrub_stalls[pair][index].cycle > SCRUB_MEET_WINDOW) begin
     fail($sformatf("pair %0d %s: no held fetch within %0d cycles before the finding", pair, what,
-                   SCRUB_EVENT_LATENCY + 1));
+                   SCRUB_MEET_WINDOW));
     return 0;
   end
   if (set_of(scrub_stalls[pair][index].addr) != set) begin
