@@ -85,7 +85,9 @@ task automatic test_scrub_same_set();
   scrub_set_case_t              plain;
   scrub_set_case_t              filling;
   int                           ways       [3];
-  int                           hot_way;
+  logic            [CACHE_WAYS-1:0] hot_ways;
+  int unsigned                  word_index;
+  int unsigned                  bit_index;
   tb_record_t                   record;
   tb_record_t                   records    [$];
   longint unsigned              raised     [2];
@@ -206,12 +208,18 @@ task automatic test_scrub_same_set();
       default: what = "clean set with a fill in flight";
     endcase
     findings = round == 2 ? 1 : 2;
-    hot_way  = corner_way_of(pair, filling.hot);
-    if (hot_way < 0) fail($sformatf("hot line %h not resident", filling.hot));
+
+    // An earlier copy of the hot line can sit in an invalid way, which the
+    // scrubber does not check, so the flip goes to every way with its tag
+    hot_ways = corner_ways_holding(pair, filling.hot);
+    if (hot_ways == '0) fail($sformatf("hot line %h not resident", filling.hot));
     if (round == 0) scrub_flip_cold(pair, filling.cold[0], 1, rng.below(ECC_CODE_W), ways[0]);
     if (round == 1) ways[1] = corner_way_of(pair, filling.cold[1]);
-    corner_flip_word(pair, hot_way, scrub_word_in(filling.hot, 0, rng.below(4)),
-                     rng.below(ECC_CODE_W));
+    word_index = rng.below(4);
+    bit_index  = rng.below(ECC_CODE_W);
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      if (hot_ways[way]) corner_flip_word(pair, way, scrub_word_in(filling.hot, 0, word_index), bit_index);
+    end
     planted = cycle;
 
     // The tag flip waits until the fetch is held for the refill, which
@@ -221,7 +229,8 @@ task automatic test_scrub_same_set();
     if (round == 1) backdoor_flip_tag(pair, ways[1], filling.set, tag_bit);
     scrub_take_records(pair, findings, records, what);
     if (records.size() == findings) begin
-      model.check_data(pair, records[0], hot_way, scrub_word_in(filling.hot, 0, 0), what);
+      if (!hot_ways[records[0].way]) fail($sformatf("%s: finding in way %0d", what, records[0].way));
+      model.check_data(pair, records[0], records[0].way, scrub_word_in(filling.hot, 0, 0), what);
       if (round == 0) begin
         model.check_data(pair, records[1], ways[0], {records[1].addr[ADDR_W-1:5], 5'b0}, what);
         if (!corner_same_line(records[1].addr, filling.cold[0])) begin
