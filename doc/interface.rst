@@ -168,8 +168,6 @@ Field                       Width  Description
 ``restore.last``            1      final word of a restore
 ``restore.target``          7      restore target (section 3.5)
 ``restore.value``           64     restored value
-``irq_defer``               1      the core takes no interrupt while this is high (section 5.4),
-                                   zero in the base build
 ==========================  =====  ============================================================
 
 2.3  Verified retire outputs
@@ -552,12 +550,6 @@ and issues normally. The core defers interrupts until the replayed load has
 retired. A final record with the slot's PC that commits before the slot has
 answered the replayed load (a fetch error at that PC, for example) ends in
 HELD, because the slot would otherwise be freed and the load repeated.
-
-*(rollback build)* The block asks for the deferral with ``irq_defer``. It is
-high from the first cycle of RUN after a rollback while the replay slot holds
-a load, and it falls in the cycle after that load's final record commits,
-which is t+4 for a record that the main core presents in cycle t. It is low
-in every other cycle of RUN.
 
 6  Lockstep Compare and Pair Control
 ====================================
