@@ -97,7 +97,7 @@ task automatic test_rbreview_r3_replay_slverr();
   counts                 = '{default: 0};
   counts[EVT_MISMATCH]   = 1;
   counts[EVT_LOAD_ERROR] = 1;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
 
   // Pair reset: a new run reads the device again
   rbreview_pair_reset(pair);
@@ -109,7 +109,7 @@ task automatic test_rbreview_r3_replay_slverr();
                    load_addr));
   end
   if (corner_load_rsp[pair][$].error !== 1'b0) fail("rerun device load answered with an error");
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   rbreview_expect_status(pair, PAIR_RUN, 0, "after the rerun");
   corner_check_others(pair, 1'b1);
 endtask

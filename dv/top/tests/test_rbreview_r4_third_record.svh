@@ -130,6 +130,6 @@ task automatic test_rbreview_r4_third_record();
   rbreview_expect_records(pair, events, "at the end");
   counts               = '{default: 0};
   counts[EVT_MISMATCH] = 1;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   corner_check_others(pair, 1'b1);
 endtask

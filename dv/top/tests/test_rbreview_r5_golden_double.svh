@@ -58,7 +58,7 @@ task automatic test_rbreview_r5_golden_double();
   counts[EVT_MISMATCH]      = 1;
   counts[EVT_GOLDEN_DOUBLE] = 1;
   counts[EVT_HELD]          = 1;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
 
   // Software pair reset: both cores start at the boot address
   shadow_fault[pair] = fault_on_record(FAULT_RETIRE_VALUE, second_fault, RBREVIEW_VALUE_FLIP);
@@ -81,6 +81,6 @@ task automatic test_rbreview_r5_golden_double();
   events.push_back(rbreview_event(EVT_MISMATCH, 8'b100));
   rbreview_expect_records(pair, events, "after the second mismatch");
   counts[EVT_MISMATCH] = 2;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   corner_check_others(pair, 1'b1);
 endtask

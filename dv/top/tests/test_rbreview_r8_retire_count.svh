@@ -90,7 +90,7 @@ task automatic test_rbreview_r8_retire_count();
       counts[EVT_GOLDEN_SINGLE]++;
     end
     rbreview_expect_records(pair, events, what);
-    corner_expect_counters(pair, counts);
+    rbreview_expect_counters(pair, counts);
   end
 
   wait_programs();

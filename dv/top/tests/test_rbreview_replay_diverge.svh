@@ -98,7 +98,7 @@ task automatic test_rbreview_replay_diverge();
   counts                     = '{default: 0};
   counts[EVT_MISMATCH]       = LOADS;
   counts[EVT_REPLAY_DIVERGE] = LOADS;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   rbreview_expect_status(pair, PAIR_RUN,
                          rbreview_retries_left(program_h.size() - load_index[LOADS-1], 1),
                          "at the end");

@@ -70,7 +70,7 @@ task automatic test_rbreview_s3_reset_state();
   if (rbreview_restores[pair].size() != 3) begin
     fail($sformatf("%0d restores, expected three", rbreview_restores[pair].size()));
   end
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   rbreview_expect_status(pair, PAIR_RUN, 0, "at the end");
   corner_check_others(pair, 1'b1);
 endtask

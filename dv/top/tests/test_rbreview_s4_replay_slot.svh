@@ -130,7 +130,7 @@ task automatic test_rbreview_s4_replay_slot();
   rbreview_expect_records(pair, events, "at the end");
   counts               = '{default: 0};
   counts[EVT_MISMATCH] = ROLLBACKS;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   rbreview_expect_status(pair, PAIR_RUN, 0, "at the end");
   corner_check_others(pair, 1'b1);
 endtask

@@ -87,7 +87,7 @@ task automatic test_rbreview_s4_trap_at_load();
   counts[EVT_DATA_DOUBLE] = 1;
   counts[EVT_FILL_ERROR]  = 1;
   counts[EVT_HELD]        = 1;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
 
   // A pair reset runs the program again, with one new read of the device
   fetch_error_trap[pair] = 1'b0;

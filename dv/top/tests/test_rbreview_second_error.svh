@@ -114,12 +114,12 @@ task automatic test_rbreview_second_error();
     counts[EVT_GOLDEN_DOUBLE] = 1;
     counts[EVT_HELD]          = 1;
     rbreview_expect_records(pair, events, "in HELD");
-    corner_expect_counters(pair, counts);
+    rbreview_expect_counters(pair, counts);
     rbreview_pair_reset(pair);
     corner_wait_run(pair);
     wait_programs();
     rbreview_expect_status(pair, PAIR_RUN, 0, "after the pair reset");
-    corner_expect_counters(pair, counts);
+    rbreview_expect_counters(pair, counts);
     corner_check_others(pair, 1'b1);
     return;
   end
@@ -162,7 +162,7 @@ task automatic test_rbreview_second_error();
     default: ;
   endcase
   rbreview_expect_records(pair, events, "at the end");
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   rbreview_expect_status(pair, PAIR_RUN, 0, "at the end");
   corner_check_others(pair, 1'b1);
 endtask

@@ -97,7 +97,7 @@ task automatic test_rbreview_write_burst();
   rbreview_expect_records(pair, events, "at the end");
   counts               = '{default: 0};
   counts[EVT_MISMATCH] = 1;
-  corner_expect_counters(pair, counts);
+  rbreview_expect_counters(pair, counts);
   rbreview_expect_status(pair, PAIR_RUN, rbreview_retries_left(program_h.size() - fault_index, 1),
                          "at the end");
   corner_check_others(pair, 1'b1);

@@ -57,6 +57,13 @@ bit                rbreview_reset_sent [NUM_PAIRS];
 bit                rbreview_running    [NUM_PAIRS] [NUM_ROLES];
 rbreview_restore_t rbreview_restores   [NUM_PAIRS] [        $];
 rbreview_restore_t rbreview_reset_restores[NUM_PAIRS] [     $];
+
+// With the scrubber, a golden error that a restore reported is found again by
+// the golden scan, once for a single-bit error that it then writes back, and
+// on every sweep for a double-bit error while the pair is held. Those repeats
+// are accepted, and records they push out of a full queue may be lost.
+rbreview_event_t   rbreview_echoes     [NUM_PAIRS] [        $];
+int unsigned       rbreview_lost_seen  [NUM_PAIRS];
 rbreview_level_t   rbreview_defer      [NUM_PAIRS] [        $];
 rbreview_retire_t  rbreview_retires    [NUM_PAIRS] [        $];
 rbreview_retire_t  rbreview_traces     [NUM_PAIRS] [        $];
@@ -72,6 +79,8 @@ function automatic void rbreview_clear_logs();
     rbreview_restore_reads[p] = 0;
     rbreview_restores[p].delete();
     rbreview_reset_restores[p].delete();
+    rbreview_echoes[p].delete();
+    rbreview_lost_seen[p] = 0;
     rbreview_defer[p].delete();
     rbreview_retires[p].delete();
     rbreview_traces[p].delete();
@@ -460,14 +469,42 @@ task automatic rbreview_expect_status(int unsigned pair, mln_pair_state_e state,
 endtask
 
 // Queued records against the expected ones in any order, and no other
+function automatic bit rbreview_is_echo(int unsigned pair, tb_record_t record);
+  foreach (rbreview_echoes[pair][e]) begin
+    if (record.kind == rbreview_echoes[pair][e].kind &&
+        record.set == SET_W'(rbreview_echoes[pair][e].set)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit rbreview_echo_floods(int unsigned pair);
+  foreach (rbreview_echoes[pair][e]) begin
+    if (rbreview_echoes[pair][e].kind == EVT_GOLDEN_DOUBLE) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Queued records against the expected ones in any order, and no other
 task automatic rbreview_expect_records(int unsigned pair, rbreview_event_t expected[$],
                                        string what);
   tb_record_t  records[$];
   int unsigned lost;
   bit          used   [];
+  if (SCRUBBER_EN) begin
+    foreach (expected[e]) begin
+      if (expected[e].kind inside {EVT_GOLDEN_SINGLE, EVT_GOLDEN_DOUBLE}) begin
+        rbreview_echoes[pair].push_back(expected[e]);
+      end
+    end
+  end
   pop_records(pair, records, lost);
   used = new[records.size()];
-  if (lost != 0) fail($sformatf("pair %0d %s: %0d records lost", pair, what, lost));
+  if (rbreview_echo_floods(pair)) rbreview_lost_seen[pair] = lost;
+  if (lost != rbreview_lost_seen[pair]) begin
+    fail($sformatf("pair %0d %s: %0d records lost", pair, what, lost));
+  end
   foreach (expected[e]) begin
     bit found;
     found = 1'b0;
@@ -488,10 +525,28 @@ task automatic rbreview_expect_records(int unsigned pair, rbreview_event_t expec
     end
   end
   foreach (records[i]) begin
-    if (!used[i]) begin
+    if (!used[i] && !rbreview_is_echo(pair, records[i])) begin
       fail($sformatf("pair %0d %s: unexpected %s record, syndrome %h way %0d set %0d address %h",
                      pair, what, records[i].kind.name(), records[i].syndrome, records[i].way,
                      records[i].set, records[i].addr));
+    end
+  end
+endtask
+
+// Event counters, with repeats of the golden errors that the scrubber finds
+// again counted as at least the expected number
+task automatic rbreview_expect_counters(int unsigned pair, int unsigned expected[EVT_TYPES]);
+  for (int k = 1; k < EVT_TYPES; k++) begin
+    int unsigned value;
+    mln_event_e  kind;
+    bit          echoed;
+    kind   = mln_event_e'(k);
+    echoed = 1'b0;
+    foreach (rbreview_echoes[pair][e]) if (rbreview_echoes[pair][e].kind == kind) echoed = 1'b1;
+    read_counter(pair, kind, value);
+    if (echoed ? (value < expected[k]) : (value != expected[k])) begin
+      fail($sformatf("pair %0d: %0d %s, expected %s%0d", pair, value, kind.name(),
+                     echoed ? "at least " : "", expected[k]));
     end
   end
 endtask
