@@ -105,8 +105,8 @@ task automatic test_rbreview_r3_replay_slverr();
   rerun = cycle;
   wait_programs();
   if (rbreview_device_reads(pair, load_addr, rerun) != 1) begin
-    fail($sformatf("%0d bus reads of %h in the rerun", rbreview_device_reads(pair, load_addr, rerun),
-                   load_addr));
+    fail($sformatf("%0d bus reads of %h in the rerun",
+                   rbreview_device_reads(pair, load_addr, rerun), load_addr));
   end
   if (corner_load_rsp[pair][$].error !== 1'b0) fail("rerun device load answered with an error");
   rbreview_expect_counters(pair, counts);

@@ -64,7 +64,8 @@ task automatic test_rbreview_replay_diverge();
     rec.rd_value = value;
     program_h.records[load_index[k]] = rec;
     if (k + 1 < LOADS) begin
-      shadow_fault[pair] = fault_on_record(FAULT_RETIRE_VALUE, load_index[k+1], RBREVIEW_VALUE_FLIP);
+      shadow_fault[pair] = fault_on_record(FAULT_RETIRE_VALUE, load_index[k+1],
+                                           RBREVIEW_VALUE_FLIP);
     end
     rbreview_wait_runs(pair, k + 2);
     restored[k] = rbreview_restores[pair].size() > k ? rbreview_restores[pair][k].start : cycle;

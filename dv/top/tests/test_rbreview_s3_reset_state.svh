@@ -49,7 +49,7 @@ task automatic test_rbreview_s3_reset_state();
   rbreview_wait_runs(pair, 4);
   rbreview_check_reset_restore(pair, program_second.records[0].pc, "after the pair reset");
   rbreview_log_state(program_second, 0, boot_addr[pair], expected_state);
-  if (boot_addr[pair] != program_second.records[0].pc) fail("boot address not the second program's");
+  if (boot_addr[pair] != program_second.records[0].pc) fail("boot address not the second one");
   rbreview_check_restore(pair, 1, expected_state, "rollback after the pair reset");
   rbreview_check_first_fetch(pair, boot_addr[pair], "after the second rollback");
   rbreview_expect_records(pair, events, "after the second rollback");

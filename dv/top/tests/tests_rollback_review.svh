@@ -11,7 +11,6 @@ localparam logic [ADDR_W-1:0] RBREVIEW_DEVICE_WORD = 40'h00_4000_0400;
 localparam logic [63:0]       RBREVIEW_VALUE_FLIP  = 64'h0000_0100_0000_0000;
 localparam logic [63:0]       RBREVIEW_FETCH_FLIP  = 64'h40;
 localparam int unsigned       RBREVIEW_FAULT_TRIES = 8;
-localparam int unsigned       RBREVIEW_RESTORE_MAX = 5_000;
 localparam int unsigned       RBREVIEW_DEFER_LAG   = 4;
 // verilog_format: on
 
@@ -49,26 +48,25 @@ typedef struct {
 
 // A restore after a block or pair reset brings back the reset state and
 // goes to its own queue, so that rbreview_restores holds rollbacks only.
-bit                rbreview_monitor_on;
-bit                rbreview_in_restore [NUM_PAIRS];
-bit                rbreview_rolling    [NUM_PAIRS];
-bit                rbreview_released   [NUM_PAIRS];
-bit                rbreview_reset_sent [NUM_PAIRS];
-bit                rbreview_running    [NUM_PAIRS] [NUM_ROLES];
-rbreview_restore_t rbreview_restores   [NUM_PAIRS] [        $];
-rbreview_restore_t rbreview_reset_restores[NUM_PAIRS] [     $];
-
 // With the scrubber, a golden error that a restore reported is found again by
 // the golden scan, once for a single-bit error that it then writes back, and
 // on every sweep for a double-bit error while the pair is held. Those repeats
 // are accepted, and records they push out of a full queue may be lost.
-rbreview_event_t   rbreview_echoes     [NUM_PAIRS] [        $];
-int unsigned       rbreview_lost_seen  [NUM_PAIRS];
-rbreview_level_t   rbreview_defer      [NUM_PAIRS] [        $];
-rbreview_retire_t  rbreview_retires    [NUM_PAIRS] [        $];
-rbreview_retire_t  rbreview_traces     [NUM_PAIRS] [        $];
-logic [ADDR_W-1:0] rbreview_first_fetch[NUM_PAIRS] [NUM_ROLES] [$];
-longint unsigned   rbreview_restore_reads[NUM_PAIRS];
+bit                rbreview_monitor_on;
+bit                rbreview_in_restore    [NUM_PAIRS];
+bit                rbreview_rolling       [NUM_PAIRS];
+bit                rbreview_released      [NUM_PAIRS];
+bit                rbreview_reset_sent    [NUM_PAIRS];
+bit                rbreview_running       [NUM_PAIRS] [NUM_ROLES];
+rbreview_restore_t rbreview_restores      [NUM_PAIRS] [        $];
+rbreview_restore_t rbreview_reset_restores[NUM_PAIRS] [        $];
+rbreview_event_t   rbreview_echoes        [NUM_PAIRS] [        $];
+int unsigned       rbreview_lost_seen     [NUM_PAIRS];
+rbreview_level_t   rbreview_defer         [NUM_PAIRS] [        $];
+rbreview_retire_t  rbreview_retires       [NUM_PAIRS] [        $];
+rbreview_retire_t  rbreview_traces        [NUM_PAIRS] [        $];
+logic [ADDR_W-1:0] rbreview_first_fetch   [NUM_PAIRS] [NUM_ROLES] [$];
+longint unsigned   rbreview_restore_reads [NUM_PAIRS];
 
 function automatic void rbreview_clear_logs();
   for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -168,7 +166,9 @@ function automatic void rbreview_sample_pair(int unsigned p);
       rbreview_retires[p].push_back('{cycle: cycle, retire: main_out.retire});
     end
   end
-  if (dcls_trace[p].valid === 1'b1) rbreview_traces[p].push_back('{cycle: cycle, retire: dcls_trace[p]});
+  if (dcls_trace[p].valid === 1'b1) begin
+    rbreview_traces[p].push_back('{cycle: cycle, retire: dcls_trace[p]});
+  end
 endfunction
 
 always @(negedge clk) begin
@@ -203,7 +203,9 @@ endfunction
 function automatic int unsigned rbreview_traces_at(int unsigned pair, logic [63:0] pc);
   int unsigned count;
   count = 0;
-  for (int i = 0; i < rbreview_traces[pair].size(); i++) if (rbreview_traces[pair][i].retire.pc == pc) count++;
+  for (int i = 0; i < rbreview_traces[pair].size(); i++) begin
+    if (rbreview_traces[pair][i].retire.pc == pc) count++;
+  end
   return count;
 endfunction
 
@@ -272,13 +274,16 @@ endfunction
 
 // State after the first count instructions of a log
 function automatic void rbreview_log_state(mln_tb_program program_h, int unsigned count,
-                                           logic [63:0] boot, output bit [63:0] state[GOLDEN_WORDS]);
+                                           logic [63:0] boot,
+                                           output bit [63:0] state[GOLDEN_WORDS]);
   foreach (state[k]) state[k] = '0;
   state[RESTORE_PC] = boot;
   for (int unsigned i = 0; i < count && i < program_h.size(); i++) begin
     mln_tb_commit_t rec;
     rec = program_h.records[i];
-    if (rec.rd_file == RD_X && rec.rd_index != 0) state[int'(RESTORE_X_BASE)+rec.rd_index] = rec.rd_value;
+    if (rec.rd_file == RD_X && rec.rd_index != 0) begin
+      state[int'(RESTORE_X_BASE)+rec.rd_index] = rec.rd_value;
+    end
     if (rec.rd_file == RD_F) state[int'(RESTORE_F_BASE)+rec.rd_index] = rec.rd_value;
     for (int unsigned k = 0; k < rec.csr_count && k < RECORDS_MAX; k++) begin
       state[int'(RESTORE_CSR_BASE)+int'(rec.csr_slot[k])] = rec.csr_value[k];
@@ -364,7 +369,8 @@ task automatic rbreview_wait_restore(int unsigned pair, int unsigned index,
   end
 endtask
 
-task automatic rbreview_wait_runs(int unsigned pair, int unsigned runs, int unsigned limit = 200_000);
+task automatic rbreview_wait_runs(int unsigned pair, int unsigned runs,
+                                  int unsigned limit = 200_000);
   longint unsigned start;
   start = cycle;
   while (corner_runs[pair].size() < runs && cycle < start + limit) @(posedge clk);
@@ -463,7 +469,7 @@ task automatic rbreview_expect_status(int unsigned pair, mln_pair_state_e state,
   if (seen != state || (retries >= 0 && seen_retries != retries) || fatal != fatal_expected ||
       (state == PAIR_RUN && unusable)) begin
     fail($sformatf(
-         "pair %0d %s: %s, retry count %0d, golden unusable %b, irq_fatal %b; expected %s, retry count %0d",
+         "pair %0d %s: %s, retries %0d, unusable %b, irq_fatal %b; expected %s, retries %0d",
          pair, what, seen.name(), seen_retries, unusable, fatal, state.name(), retries));
   end
 endtask
