@@ -476,7 +476,7 @@ endtask
 
 // Queued records against the expected ones in any order, and no other
 function automatic bit rbreview_is_echo(int unsigned pair, tb_record_t record);
-  foreach (rbreview_echoes[pair][e]) begin
+  for (int e = 0; e < rbreview_echoes[pair].size(); e++) begin
     if (record.kind == rbreview_echoes[pair][e].kind &&
         record.set == SET_W'(rbreview_echoes[pair][e].set)) begin
       return 1'b1;
@@ -486,7 +486,7 @@ function automatic bit rbreview_is_echo(int unsigned pair, tb_record_t record);
 endfunction
 
 function automatic bit rbreview_echo_floods(int unsigned pair);
-  foreach (rbreview_echoes[pair][e]) begin
+  for (int e = 0; e < rbreview_echoes[pair].size(); e++) begin
     if (rbreview_echoes[pair][e].kind == EVT_GOLDEN_DOUBLE) return 1'b1;
   end
   return 1'b0;
@@ -548,7 +548,9 @@ task automatic rbreview_expect_counters(int unsigned pair, int unsigned expected
     bit          echoed;
     kind   = mln_event_e'(k);
     echoed = 1'b0;
-    foreach (rbreview_echoes[pair][e]) if (rbreview_echoes[pair][e].kind == kind) echoed = 1'b1;
+    for (int e = 0; e < rbreview_echoes[pair].size(); e++) begin
+      if (rbreview_echoes[pair][e].kind == kind) echoed = 1'b1;
+    end
     read_counter(pair, kind, value);
     if (echoed ? (value < expected[k]) : (value != expected[k])) begin
       fail($sformatf("pair %0d: %0d %s, expected %s%0d", pair, value, kind.name(),
@@ -603,6 +605,7 @@ endtask
 `include "tests/test_rbreview_write_burst.svh"
 `include "tests/test_rbreview_second_error.svh"
 `include "tests/test_rbreview_replay_diverge.svh"
+`include "tests/test_rbreview_replay_multi_record.svh"
 
 task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
@@ -617,6 +620,7 @@ task automatic run_rollback_review_test(string name, output bit found);
     "rbreview_write_burst":       test_rbreview_write_burst();
     "rbreview_second_error":      test_rbreview_second_error();
     "rbreview_replay_diverge":    test_rbreview_replay_diverge();
+    "rbreview_replay_multi_record": test_rbreview_replay_multi_record();
     default:                      found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
