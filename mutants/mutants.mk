@@ -8,6 +8,7 @@ MUTANTS_ENABLED ?= mutants/enabled.list
 MUTANTS_WAIVED  ?= mutants/waived.list
 MUTANTS_BUILD   ?= $(BUILD)/mutants
 MUTANTS_COUNT   ?= 30
+MUTANTS_FILES   ?=
 MUTANTS_SEED    ?= 1
 MUTANTS_TIMEOUT ?= 900
 MUTANTS_TESTS   := dv/tests.list
@@ -23,14 +24,14 @@ MUTANTS_DEPS    := $(if $(filter top_%,$(shell cat $(MUTANTS_ENABLED) 2>/dev/nul
 
 mutants-draw:
 	$(PYTHON) scripts/mutants/draw.py --count $(MUTANTS_COUNT) --seed $(MUTANTS_SEED) \
-	  --table $(MUTANTS_TABLE)
+	  --table $(MUTANTS_TABLE) $(addprefix --file ,$(MUTANTS_FILES))
 
 # ----------------------------------------------------------------------------
 # Run: every row whose test is enabled, each in its own copy
 # ----------------------------------------------------------------------------
 
 mutants: tools-check $(MUTANTS_DEPS)
-	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" SIM_PARAM="$(SIM_PARAM)" \
 	  SIM_RANDOM_INIT_MODULE="$(SIM_RANDOM_INIT_MODULE)" \
 	  $(PYTHON) scripts/mutants/run.py --table $(MUTANTS_TABLE) --enabled $(MUTANTS_ENABLED) \
 	  --waived $(MUTANTS_WAIVED) $(addprefix --tests ,$(MUTANTS_TESTS)) \

@@ -20,6 +20,8 @@ TESTS = (
     (r"mln_(secded_|tag_parity)",                                    "secded"),
     (r"mln_(ram_sp|rf_1r1w|reset_sync)\.",                           "ram"),
     (r"mln_icache_scrub",                                            "icache_scrub_stream"),
+    (r"mln_golden_(file|count)\.",                                   "golden_random"),
+    (r"mln_scrubber\.",                                              "scrubber_random"),
     (r"mln_icache",                                                  "icache_mixed"),
     (r"mln_(lockstep_cmp|commit_queue|store_buffer|pair_ctrl|pair)\.", "pair_random"),
     (r"mln_(fill_arbiter|token_bucket)\.",                           "arbiter_random"),
@@ -136,6 +138,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("mutants/table.tsv"))
+    parser.add_argument("--file", action="append", default=[],
+                        help="draw only from this RTL file (repeatable), for a unit added later")
     arguments = parser.parse_args()
 
     table = arguments.table
@@ -147,6 +151,8 @@ def main():
     pool = {}
     for path in sorted(pathlib.Path("rtl").glob("*.sv")):
         if path.name.endswith(("_pkg.sv", "_checker.sv")):
+            continue
+        if arguments.file and str(path) not in arguments.file:
             continue
         unit_test(path.name)
         for number, kind, operator, old, new in candidates(path, arguments.seed):

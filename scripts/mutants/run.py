@@ -15,6 +15,9 @@ import signal
 import subprocess
 import sys
 
+# Top build parameters ROLLBACK_EN and SCRUBBER_EN of each build name
+BUILDS = {"base": (0, 0), "rollback": (1, 0), "scrubber": (0, 1), "full": (1, 1)}
+
 FIELDS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "status")
 COPIED = ("rtl", "dv", "scripts", "formal")
 SIM_VARIABLES = ("SIM_RUN", "SIM_RANDOM_INIT", "SIM_RANDOM_INIT_MODULE")
@@ -44,11 +47,16 @@ def prepare(directory, row, links):
     if row is None:
         return True
 
+    # A line that edits above it have moved is found again by its text, when
+    # exactly one line of the file holds it
     source = directory / row["file"]
     lines = source.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return False
+        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
@@ -71,6 +79,10 @@ def simulate(directory, test, timeout):
         if option.startswith("random-init="):
             command += shlex.split(os.environ["SIM_RANDOM_INIT"] + seed)
             command += shlex.split(os.environ["SIM_RANDOM_INIT_MODULE"]) + [option.split("=", 1)[1]]
+        elif option.startswith("build="):
+            rollback, scrubber = BUILDS[option.split("=", 1)[1]]
+            command += [os.environ["SIM_PARAM"] + f"ROLLBACK_EN={rollback}",
+                        os.environ["SIM_PARAM"] + f"SCRUBBER_EN={scrubber}"]
         else:
             command.append(option)
 
