@@ -13,6 +13,7 @@ module mln_golden_count
   input  logic file_count_increment_i,
   input  logic file_count_fold_block_i,
   input  logic file_count_fix_i,
+  input  logic file_count_reported_i,
   output logic count_file_busy_o,
   output logic count_file_written_o,
 
@@ -38,9 +39,10 @@ module mln_golden_count
 
   localparam logic [DELTA_W-1:0] FOLD_THRESHOLD = 4'd4;
 
-  // Hsiao (8,4) code: data columns are the weight-3 nibbles, data bit 0 first
-  localparam logic [DELTA_W-1:0][DELTA_CHECK_W-1:0] DELTA_COLUMN = {
-    4'b1110, 4'b1101, 4'b1011, 4'b0111
+  // Hsiao (8,4) code: data columns are the weight-3 nibbles and check
+  // columns the unit nibbles, bit 0 of the codeword first
+  localparam logic [DELTA_CODE_W-1:0][DELTA_CHECK_W-1:0] DELTA_COLUMN = {
+    4'b1000, 4'b0100, 4'b0010, 4'b0001, 4'b1110, 4'b1101, 4'b1011, 4'b0111
   };
 
   // A word rebuilt from a double error keeps check bits 0 and 1 inverted, so
@@ -87,6 +89,7 @@ module mln_golden_count
   for (genvar i = 0; i < DELTA_W; i++) begin : g_delta_correct
     assign delta_value[i] = delta_code_q[i] ^ (delta_syndrome == DELTA_COLUMN[i]);
   end
+
 
   // ==========================================================================
   // Base decode
@@ -254,19 +257,54 @@ module mln_golden_count
   end
 
   // ==========================================================================
+  // Corrected errors
+  // ==========================================================================
+
+  // A count or a fold corrects a single error in the word it rewrites. Its
+  // syndrome is held until the next read of target 80 reports it, so that
+  // the correction is reported once. The base is judged at the write, which
+  // also catches a bit that flipped while the fold was under way.
+  logic                   base_corrected;
+  logic                   delta_corrected;
+  logic                   pending_q;
+  logic [ECC_CHECK_W-1:0] pending_syndrome_q;
+
+  assign base_corrected  = fold_b_q && base_single;
+  assign delta_corrected = (fold_start || file_count_increment_i) && delta_single;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q          <= 1'b0;
+      pending_syndrome_q <= '0;
+    end else if (file_count_init_i) begin
+      pending_q          <= 1'b0;
+      pending_syndrome_q <= '0;
+    end else if (base_corrected) begin
+      pending_q          <= 1'b1;
+      pending_syndrome_q <= base_syndrome;
+    end else if (delta_corrected) begin
+      pending_q          <= 1'b1;
+      pending_syndrome_q <= ECC_CHECK_W'(delta_syndrome);
+    end else if (file_count_reported_i) begin
+      pending_q          <= 1'b0;
+      pending_syndrome_q <= '0;
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
   assign count_file_busy_o    = fold_a_q || fold_b_q;
   assign count_file_written_o = fold_start || file_count_increment_i || fold_b_q;
 
-  assign count_file_check_syndrome_o = read_syndrome;
-  assign count_file_check_single_o   = read_single;
+  assign count_file_check_syndrome_o = |read_syndrome ? read_syndrome : pending_syndrome_q;
+  assign count_file_check_single_o   = !read_double && (read_single || pending_q);
   assign count_file_check_double_o   = read_double;
 
   assign count_file_sum_o          = sum;
-  assign count_file_sum_syndrome_o = sum_syndrome_q;
-  assign count_file_sum_single_o   = sum_single_q;
+  assign count_file_sum_syndrome_o = |sum_syndrome_q ? sum_syndrome_q : pending_syndrome_q;
+  assign count_file_sum_single_o   = !sum_double_q && (sum_single_q || pending_q);
   assign count_file_sum_double_o   = sum_double_q;
 
 `ifndef SYNTHESIS

@@ -137,6 +137,7 @@ module mln_golden_file
   logic                   count_busy;
   logic                   count_written;
   logic                   count_fix;
+  logic                   count_reported;
   logic [ECC_CHECK_W-1:0] count_check_syndrome;
   logic                   count_check_single;
   logic                   count_check_double;
@@ -152,6 +153,7 @@ module mln_golden_file
     .file_count_increment_i     (pc_write),
     .file_count_fold_block_i    (ctrl_golden_restore_i),
     .file_count_fix_i           (count_fix),
+    .file_count_reported_i      (count_reported),
     .count_file_busy_o          (count_busy),
     .count_file_written_o       (count_written),
     .count_file_check_syndrome_o(count_check_syndrome),
@@ -377,6 +379,10 @@ module mln_golden_file
 
   assign stream_stop = stream_word && word_double && ctrl_golden_restore_i;
 
+  // A count error corrected by a fold or a count is reported by one read
+  assign count_reported = read_count && (scrub_word || (stream_word && ctrl_golden_restore_i))
+                        && !init_start;
+
   // ==========================================================================
   // Restore port
   // ==========================================================================
@@ -397,6 +403,8 @@ module mln_golden_file
   assign error_send   = stream_word && (word_single || word_double) && ctrl_golden_restore_i
                       && !init_start;
 
+  // The output words are reset too, because the shadow delay line copies
+  // every field of the port from the first cycle on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_valid_q <= 1'b0;
@@ -409,15 +417,22 @@ module mln_golden_file
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (restore_send) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_target_q <= '0;
+      restore_value_q  <= '0;
+    end else if (restore_send) begin
       restore_target_q <= read_target_q;
       restore_value_q  <= word_data;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (error_send) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_double_q   <= 1'b0;
+      error_target_q   <= '0;
+      error_syndrome_q <= '0;
+    end else if (error_send) begin
       error_double_q   <= word_double;
       error_target_q   <= read_target_q;
       error_syndrome_q <= word_syndrome;
@@ -463,11 +478,20 @@ module mln_golden_file
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_double_q   <= 1'b0;
+      event_syndrome_q <= '0;
+      scrub_target_q   <= '0;
+    end else if (scrub_found) begin
+      event_double_q   <= word_double;
+      event_syndrome_q <= word_syndrome;
+      scrub_target_q   <= read_target_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (scrub_found) begin
-      event_double_q    <= word_double;
-      event_syndrome_q  <= word_syndrome;
-      scrub_target_q    <= read_target_q;
       scrub_wb_cancel_q <= read_cancel_q || commit_hits(commit_writes, read_target_q);
       scrub_wb_data_q   <= word_data;
     end
@@ -551,11 +575,14 @@ module mln_golden_file
   // Simulation backdoor
   // ==========================================================================
 
+  // A flip waits for the next falling clock edge. Called at a rising edge it
+  // would race the write of a count word at that edge and could be lost.
   task automatic backdoor_flip(input int target, input int position);
     if (target < 0 || target >= int'(GOLDEN_WORDS) || position < 0 || position >= int'(ECC_CODE_W)) begin
       $fatal(1, "backdoor_flip(%0d, %0d) outside %0d words of %0d bits", target, position,
              GOLDEN_WORDS, ECC_CODE_W);
     end
+    @(negedge clk_i);
     if (target == int'(RESTORE_PC)) begin
       pc_code_q[position] = ~pc_code_q[position];
     end else if (target < int'(RESTORE_CSR_BASE)) begin
@@ -568,6 +595,7 @@ module mln_golden_file
   endtask
 
   task automatic backdoor_flip_delta(input int position);
+    @(negedge clk_i);
     u_count.backdoor_flip_delta(position);
   endtask
 
