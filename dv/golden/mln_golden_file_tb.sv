@@ -85,6 +85,7 @@ module mln_golden_file_tb;
   logic [3:0]             ref_delta_syndrome;
   int unsigned            ref_delta_flips;
   int unsigned            ref_count_since_fold;
+  logic [ECC_CHECK_W-1:0] ref_pending_syndrome;
 
   int unsigned errors = 0;
 
@@ -103,6 +104,19 @@ module mln_golden_file_tb;
     ref_delta_syndrome   = '0;
     ref_delta_flips      = 0;
     ref_count_since_fold = 0;
+    ref_pending_syndrome = '0;
+  endfunction
+
+  // A read of target 80 reports a correction made by a count or a fold once
+  function automatic void ref_count_read();
+    ref_pending_syndrome = '0;
+  endfunction
+
+  function automatic void ref_count_clean();
+    ref_clear_flips(COUNT_TARGET);
+    ref_delta_syndrome   = '0;
+    ref_delta_flips      = 0;
+    ref_pending_syndrome = '0;
   endfunction
 
   function automatic void ref_clear_flips(input int target);
@@ -110,8 +124,9 @@ module mln_golden_file_tb;
     ref_flips[target]    = 0;
   endfunction
 
-  // The delta is rewritten by every count, which corrects a single error in
-  // it. Every fourth count folds it into the base, which corrects the base.
+  // Every count rewrites the delta and every fourth count folds it into the
+  // base. A single error in the word rewritten is corrected and held for one
+  // report, and a double error is rebuilt with check bits 0 and 1 inverted.
   function automatic void ref_commit(input mln_retire_t record);
     if (record.rd_valid && (record.rd_file == REG_FILE_F || record.rd_index != 0)) begin
       int target;
@@ -130,20 +145,29 @@ module mln_golden_file_tb;
       ref_clear_flips(0);
       ref_word[COUNT_TARGET]++;
       if (ref_delta_flips == 1) begin
-        ref_delta_syndrome = '0;
-        ref_delta_flips    = 0;
+        ref_pending_syndrome = ECC_CHECK_W'(ref_delta_syndrome);
+        ref_delta_syndrome   = '0;
+        ref_delta_flips      = 0;
+      end else if (ref_delta_flips >= 2) begin
+        ref_delta_syndrome = 4'b0011;
       end
       ref_count_since_fold++;
       if (ref_count_since_fold == 4) begin
         ref_count_since_fold = 0;
-        if (ref_flips[COUNT_TARGET] == 1) ref_clear_flips(COUNT_TARGET);
+        if (ref_flips[COUNT_TARGET] == 1) begin
+          ref_pending_syndrome = ref_syndrome[COUNT_TARGET];
+          ref_clear_flips(COUNT_TARGET);
+        end else if (ref_flips[COUNT_TARGET] >= 2 || ref_delta_flips >= 2) begin
+          ref_syndrome[COUNT_TARGET] = 8'h03;
+          ref_flips[COUNT_TARGET]    = 2;
+        end
       end
     end
   endfunction
 
   function automatic logic [ECC_CHECK_W-1:0] expected_syndrome(input int target);
     if (target == int'(COUNT_TARGET) && ref_syndrome[target] == '0) begin
-      return ECC_CHECK_W'(ref_delta_syndrome);
+      return ref_delta_syndrome != '0 ? ECC_CHECK_W'(ref_delta_syndrome) : ref_pending_syndrome;
     end
     return ref_syndrome[target];
   endfunction
@@ -408,6 +432,7 @@ module mln_golden_file_tb;
         fail($sformatf("%0d error reports, expected %0d", seen_errors.size(), report));
       end
     end
+    if (expected_words == int'(GOLDEN_WORDS) || stop_target == int'(COUNT_TARGET)) ref_count_read();
   endtask
 
   // ==========================================================================
@@ -601,6 +626,32 @@ module mln_golden_file_tb;
     end
   endtask
 
+  // Flips in the count words while records arrive on every cycle, so that
+  // some land while a fold is under way
+  task automatic test_count_flips();
+    for (int round = 0; round < 24; round++) begin
+      int unsigned ack_cycle;
+      int unsigned delay;
+      delay = $urandom_range(5, 40);
+      fork
+        commit_burst(60, 0);
+        begin
+          idle(delay);
+          if (round % 2 == 0) flip(int'(COUNT_TARGET), $urandom_range(0, ECC_CODE_W - 1));
+          else flip_delta($urandom_range(0, DELTA_CODE_W - 1));
+        end
+      join
+      idle(8);
+      restore_check(0);
+
+      // The correction was reported once
+      scrub(int'(COUNT_TARGET), ack_cycle);
+      expect_finding(int'(COUNT_TARGET), ack_cycle, expected_syndrome(int'(COUNT_TARGET)), 1'b0);
+      ref_count_clean();
+      restore_check(0);
+    end
+  endtask
+
   task automatic test_flips();
     for (int kind = 0; kind < 5; kind++) begin
       for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
@@ -610,7 +661,6 @@ module mln_golden_file_tb;
         pulse_init();
         wait_init_done();
         commit_burst(60, 10);
-        // Keep the next count away from a fold so the base keeps its flips
         idle(10);
 
         first  = $urandom_range(0, kind == 4 ? DELTA_CODE_W - 1 : ECC_CODE_W - 1);
@@ -621,6 +671,13 @@ module mln_golden_file_tb;
         if (kind == 4) flip_delta(first);
         else flip(target, first);
         restore_check(0);
+
+        // Records across several folds leave a count error in place
+        if (repeat_index == 2) begin
+          commit_burst(40, 20);
+          idle(10);
+          restore_check(0);
+        end
 
         if (kind == 4) flip_delta(second);
         else flip(target, second);
@@ -652,11 +709,8 @@ module mln_golden_file_tb;
       syndrome = expected_syndrome(target);
       scrub(target, ack_cycle);
       expect_finding(target, ack_cycle, syndrome, 1'b0);
-      ref_clear_flips(target);
-      if (kind == 4) begin
-        ref_delta_syndrome = '0;
-        ref_delta_flips    = 0;
-      end
+      if (target == int'(COUNT_TARGET)) ref_count_clean();
+      else ref_clear_flips(target);
       scrub(target, ack_cycle);
       expect_finding(target, ack_cycle, '0, 1'b0);
     end
@@ -690,19 +744,20 @@ module mln_golden_file_tb;
       int found;
       found = 0;
       for (int target = 0; target < int'(GOLDEN_WORDS); target++) begin
-        if (ref_flips[target] != 0) begin
+        if (expected_syndrome(target) != '0) begin
           if (found >= seen_events.size()) begin
             fail($sformatf("walk found no error in target %0d", target));
           end else begin
             if (int'(seen_events[found].finding.set) != target
-                || seen_events[found].finding.syndrome !== ref_syndrome[target]
+                || seen_events[found].finding.syndrome !== expected_syndrome(target)
                 || seen_events[found].finding.kind !== EVT_GOLDEN_SINGLE
                 || seen_events[found].cycle != seen_acks[target] + 2) begin
               fail($sformatf("walk event %0d differs for target %0d", found, target));
             end
           end
           found++;
-          ref_clear_flips(target);
+          if (target == int'(COUNT_TARGET)) ref_count_clean();
+          else ref_clear_flips(target);
         end
       end
       if (found != seen_events.size()) fail($sformatf("walk raised %0d events, expected %0d", seen_events.size(), found));
@@ -720,14 +775,10 @@ module mln_golden_file_tb;
         logic [ECC_CHECK_W-1:0] syndrome;
 
         commit_burst(30, 10);
+        // The count record must not start a fold, which would read the base
+        // and correct it
+        while (kind == 3 && ref_count_since_fold == 3) commit_burst(1, 0);
         idle(8);
-        // The count commit must not fold, or the fold corrects the base
-        if (kind == 3 && ref_count_since_fold == 3) begin
-          commit_burst(1, 0);
-          while (ref_count_since_fold == 3) commit_burst(1, 0);
-          idle(8);
-        end
-
         target = random_target(kind);
         flip(target, $urandom_range(0, ECC_CODE_W - 1));
         syndrome = ref_syndrome[target];
@@ -757,11 +808,12 @@ module mln_golden_file_tb;
         end
         if (offset < 0) ref_commit(record);
         expect_finding(target, ack_cycle, syndrome, 1'b0);
+        if (target == int'(COUNT_TARGET)) ref_count_read();
         if (offset >= 0) ref_commit(record);
 
         // A record presented two cycles after the acknowledge writes after the
-        // write-back. Otherwise the count record changes only the delta and
-        // cancels the write-back, so the base flip stays.
+        // write-back. Otherwise the count record cancels the write-back, and
+        // the base flip stays.
         if (kind != 3 || offset == 2) ref_clear_flips(target);
         restore_check(0);
         ref_clear_flips(target);
@@ -954,6 +1006,7 @@ module mln_golden_file_tb;
       "init":         test_init();
       "burst":        test_burst();
       "count_carry":  test_count_carry();
+      "count_flips":  test_count_flips();
       "flips":        test_flips();
       "scrub_single": test_scrub_single();
       "scrub_cancel": test_scrub_cancel();
