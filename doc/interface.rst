@@ -828,13 +828,14 @@ Data bit  Column
 ========  ======
 
 Every odd-weight syndrome of the delta is a single error, and a nonzero
-even-weight syndrome is a double error. A single-bit error in the delta is
-corrected without a report by the next count, and one in the base by the next
-fold. A count or a fold that reads a double error writes its result with check
-bits 0 and 1 inverted, so the word still decodes as a double error. For target
-80 the error report and the scrub event carry the base syndrome, or the delta
-syndrome in bits [3:0] when the base syndrome is zero, and a double error in
-either word makes target 80 uncorrectable.
+even-weight syndrome is a double error. A count rewrites the delta and a fold
+rewrites the base, and a single-bit error in the rewritten word is corrected
+there. Its syndrome is held and reported once, by the next restore word or
+scrub read of target 80, as a single error. A double error is written back
+with check bits 0 and 1 inverted, so the word still decodes as a double
+error. For target 80 the error report and the scrub event carry the base
+syndrome, else the delta syndrome in bits [3:0], else a held syndrome. A
+double error in either word makes target 80 uncorrectable.
 
 6.6.3  Restore stream
 ~~~~~~~~~~~~~~~~~~~~~
