@@ -177,6 +177,9 @@ Test                                Checks                                      
                                     first word within four cycles
 ``golden_count_carry``              retire count across the carries between 16-bit chunks      exists
                                     and across 2^64
+``golden_count_flips``              flips in the base and the delta while records arrive on    exists
+                                    every cycle, corrected by folds and counts and reported
+                                    once
 ``golden_flips``                    single and double flips in a register, a CSR, the PC, the  exists
                                     base and the delta, corrected words and reports, stream
                                     stopped at a double error
