@@ -722,10 +722,11 @@ drained, and then stays in FENCED with both cores in reset and
 reset is the only way out of FENCED and HELD.
 
 Entry into FENCED does not clear the pair. The overdraw leaves the bucket
-empty and the pair demoted, and ``PAIR_STATUS`` of the fenced pair shows this
-until refills restore tokens. Refills continue at the normal rate in DRAIN and
-FENCED (section 7.2). Only the pair clear of a software pair reset fills the
-bucket at once.
+empty and the pair demoted, and the bucket is not refilled until the next pair
+clear (section 7.2). ``PAIR_STATUS`` of a fenced pair therefore shows no token
+and the demotion for as long as the pair is fenced. The pair clear of the
+software pair reset that ends the fence fills the bucket and removes the
+demotion.
 
 A software pair reset is started by writing 1 to ``PAIR_CTRL.RESET``. It runs
 the fence, drain, clear and 16-cycle reset from any state and always ends in
@@ -889,13 +890,14 @@ Between pairs, grants are weighted round-robin. Pair p has a weight of 1 to 4
 while it requests. After the block reset the round-robin order starts at
 pair 0. A pair that is not in RUN gets no grant and is not counted as waiting.
 
-Every requesting pair that is in RUN and not demoted is granted within four
-grants, its own included. The arbiter keeps a wait count per pair, the number
-of grants to other pairs since it started waiting. A waiting pair that is not
-demoted has a slack of 3 minus its wait count. The weighted choice stands only
-when, for k = 0, 1 and 2, at most k of the other waiting pairs have a slack of
-k or less. Otherwise the pair with the least slack is granted, ties broken in
-round-robin order.
+A pair is waiting while it is in RUN, requests a read, is not demoted (section
+7.2) and is not held as an unproven pair (section 7.3). Every waiting pair is
+granted within four grants, its own included. The arbiter keeps a wait count
+per pair, the number of grants to other pairs since it started waiting, and
+restarts it whenever the pair stops waiting. A waiting pair has a slack of 3
+minus its wait count. The weighted choice stands only when, for k = 0, 1 and
+2, at most k of the other waiting pairs have a slack of k or less. Otherwise
+the pair with the least slack is granted, ties broken in round-robin order.
 
 When other pairs request, the four-grant bound takes precedence over the
 weights. A pair with a weight of 4 gets at most two consecutive grants while
@@ -944,7 +946,29 @@ raised, the bucket holds the new D minus the spent count. For example, a
 bucket of depth 8 with three tokens spent shows no token when D is lowered to
 2, and five tokens when D is raised back to 8.
 
+From an overdraw until the next pair clear the bucket is not refilled, and
+its refill counter stays at zero. An overdraw always fences the pair, and the
+fence ends only through a pair clear, so a fenced pair shows no token and
+stays demoted until software resets it. The pair clear then fills the bucket
+and restarts the refills.
+
 ``PAIR_STATUS`` shows the tokens and the demotion of each pair.
+
+7.3  Unproven pairs
+-------------------
+
+A pair is proven once one of its fills has ended with every beat OKAY. The
+block reset and the pair clear leave a pair unproven, and device loads do not
+prove it. While at least one pair is proven, a pair that is not is granted
+only when it has no read in flight, counted from grant to last beat. Such a
+pair is held while it has a read in flight and is then not waiting in the
+sense of section 7.1. A pair that comes out of its pair reset into an error
+storm therefore keeps at most one read on the R channel, while the pairs that
+run cleanly keep theirs.
+
+After the block reset no pair is proven, so the limit does not act until the
+first fill of any pair has ended clean. The limit and the demotion of section
+7.2 act together. A demoted pair is held to one read in flight in any case.
 
 8  AXI4 Master Behaviour
 ========================
@@ -1036,7 +1060,7 @@ after an acknowledge.
 
 When row 255 is acknowledged in cycle a, the golden scan waits until the cache
 can raise no further scrub event. The first golden target is requested in the
-cycle after the first cycle, from a+4 on, in which the cache raises no scrub
+cycle after the first cycle, from a+5 on, in which the cache raises no scrub
 event. The golden file takes one target per cycle while it acknowledges, and
 a target is requested until it is acknowledged.
 
@@ -1055,7 +1079,7 @@ for the cache's last events before the golden scan.
 Build           Sweep time (cycles)          Pipeline depth
 ==============  ===========================  ====================
 Scrubber build  256 x (N + 1)                0
-Full build      256 x (N + 1) + 81 + 4       4
+Full build      256 x (N + 1) + 81 + 5       5
 ==============  ===========================  ====================
 
 These times are upper bounds, reached when every row waits for its forced
@@ -1096,8 +1120,8 @@ Cache and golden findings share event source 4. The scrubber forwards each
 finding in the cycle in which it arrives, without a buffer, and the two kinds
 never arrive in the same cycle. The golden scan starts only after the cache
 has raised every finding of the sweep's rows. The golden file must raise the
-finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+3,
-because the first row of the next sweep can raise its first event in g+4.
+finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+4,
+because the first row of the next sweep can raise its first event in g+5.
 
 9.3  Pause, clear and reset
 ---------------------------
@@ -1285,9 +1309,11 @@ eight tokens). Everything from 0x200 up is unmapped, as are 0x008, 0x00C and
 0x030 to 0x0FC. A pop of an empty queue has no effect.
 
 ``RECOVERY`` counts the recoveries of the pair. A rollback is counted when the
-pair enters RESTORE, and a restore when the pair leaves RESTORE for RUN, so a
-restore that ends in HELD is not counted. A sweep is counted when the
-scrubber completes a sweep (section 9). Each field saturates at its largest
+pair enters RESTORE from the drain of a mismatch, and a restore when the
+restore of such a rollback ends in RUN, so a restore that ends in HELD is not
+counted. The restore of the reset state after a block or pair reset counts in
+neither field. A sweep is counted when the scrubber completes a sweep
+(section 9). Each field saturates at its largest
 value (255, 255 and 65535). A count made in cycle e is visible in the register
 from cycle e+1. ``PAIR_CTRL.CLR_COUNTERS`` clears the three fields, and a
 rollback, restore or sweep in the cycle in which the clear acts is counted
@@ -1316,7 +1342,8 @@ A pair reset is a synchronous clear of one pair's control state, applied only
 after the pair has been fenced and its traffic drained. It clears the cache
 valid bits, replacement state and fill slots, the store buffer, the
 comparator and its delay lines, the commit queue, the replay slot, the retry
-count, and the pair's token bucket (to full), wait count and demotion. It
+count, and the pair's token bucket (to full), wait count and demotion. The
+pair is unproven again after it (section 7.3). It
 does not touch the shared units, the registers, the record queue, the counters
 or another pair. Its sources are the software pair reset and the mismatch
 sequence of the base build. It is applied only on the step from DRAIN to
@@ -1350,7 +1377,8 @@ Output                                    Value
 
 In the first cycle after the block leaves reset, an APB4 access completes
 without wait states and reads the reset values, and RREADY and BREADY are
-high. In the first cycle of RUN after a block or pair reset, the main core's
+high. PREADY, RREADY and BREADY are driven directly from a flop that copies
+the last stage of the reset synchronizer. In the first cycle of RUN after a block or pair reset, the main core's
 ``rst_n``, ``fetch_ready`` and ``data_ready`` are high, and a fetch or store
 presented in that cycle is accepted. The cache is empty then, and the first
 fetch misses. After a pair reset ``PAIR_STATUS`` shows RUN, a full bucket and
@@ -1440,8 +1468,8 @@ error storm                                                        to 3 over a f
 victim fill latency in the storm       every fill within 48        first cycle of the pair's read request      ``top_target_storm``,
                                        cycles                      (``pair_arb_rd_req``) to the cycle after    ``top_r6_storm``
                                                                    its last R beat
-grant bound                            four fills                  grants to others while a pair in RUN and    ``arbiter_r7``,
-                                                                   not demoted waits, at most three            ``arbiter_random``,
+grant bound                            four fills                  grants to others while a pair waits         ``arbiter_r7``,
+                                                                   (section 7.1), at most three                ``arbiter_random``,
                                                                                                                ``arbiter.sby``
 sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      ``top_scrub_sweep_busy``
                                        pipeline depth              port busy, fills in flight and N = 1        (scrubber build)
@@ -1480,12 +1508,14 @@ Model              Level        Contents                                        
                                 two entries, replay slot, AXI reads and writes
                                 with responses, pair controller with fence,
                                 drain and restore, two faults on any message
-``pipeline.m``     cycle        the same core pair running three stores, a       1568    < 0.1 s   no error
+``pipeline.m``     cycle        the same core pair running three stores, a       1695    < 0.5 s   no error
                                 two-record instruction and two device loads,
                                 two-cycle delay lines, compare with latch,
                                 store buffer of two entries with its full
-                                stall, commit queue of two entries, replay
-                                slot, device load issue, two faults
+                                stall, commit queue of two entries, golden
+                                write at the commit queue output, restore of
+                                two golden words to both cores, replay slot,
+                                device load issue, two faults
 =================  ===========  ===============================================  ======  ========  =======
 
 Both models check that no unverified store is written, that each verified
@@ -1533,8 +1563,11 @@ buckets, the scrubber, golden-file ECC errors, the retry window K, interrupts
 reset. The message model uses a retry limit of one, so that a second mismatch
 reaches HELD, and bounds the main core's lead over the shadow core to two
 outputs. The cycle model compares the data and retire channels only, uses
-buffers of two entries instead of eight and four, at most two records per
-instruction, and a restore of two cycles instead of 81.
+buffers of two entries instead of eight and four, and at most two records per
+instruction. Its golden state is the PC and one register (r1, written by
+committed loads), and its restore sends these two words, one per cycle,
+instead of 81. A core in reset keeps its state except for the words it
+receives, and the model checks the state of each core as it leaves reset.
 
 15.3  Findings
 --------------
