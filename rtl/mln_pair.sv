@@ -150,9 +150,13 @@ module mln_pair
     main_in.data_ready      = sb_core_ready && port_open;
     main_in.load_rsp        = sb_core_load_rsp;
     main_in.load_rsp.valid  = sb_core_load_rsp.valid && ctrl_run;
-    main_in.restore         = golden_core_restore;
-    main_in.restore.valid   = golden_core_restore.valid && ctrl_restore;
     main_in.irq_defer       = sb_core_irq_defer;
+
+    // The golden file leaves the word undefined between streams, so the port
+    // carries it only with its valid flag
+    if (golden_core_restore.valid && ctrl_restore) begin
+      main_in.restore = golden_core_restore;
+    end
   end
 
   assign fetch_accept = core_main.fetch_req.valid && main_in.fetch_ready;

@@ -96,8 +96,6 @@ module mln_pair_ctrl
   logic                                software_d;
   logic                                to_held_q;
   logic                                to_held_d;
-  logic                                mismatch_drain_q;
-  logic                                mismatch_drain_d;
   logic                                rollback_q;
   logic                                rollback_d;
   logic            [RETRY_COUNT_W-1:0] retry_count_q;
@@ -112,24 +110,22 @@ module mln_pair_ctrl
       && cq_ctrl_empty_i;
 
   always_comb begin
-    state_d          = state_q;
-    fence_d          = 1'b0;
-    clear_d          = 1'b0;
-    to_fenced_d      = to_fenced_q;
-    software_d       = software_q;
-    to_held_d        = to_held_q;
-    mismatch_drain_d = mismatch_drain_q;
-    rollback_d       = rollback_q;
+    state_d     = state_q;
+    fence_d     = 1'b0;
+    clear_d     = 1'b0;
+    to_fenced_d = to_fenced_q;
+    software_d  = software_q;
+    to_held_d   = to_held_q;
+    rollback_d  = rollback_q;
 
     case (state_q)
       PAIR_RESET: begin
         if (regs_ctrl_i.reset_req) begin
-          state_d          = PAIR_DRAIN;
-          fence_d          = 1'b1;
-          to_fenced_d      = 1'b0;
-          software_d       = 1'b1;
-          to_held_d        = 1'b0;
-          mismatch_drain_d = 1'b0;
+          state_d     = PAIR_DRAIN;
+          fence_d     = 1'b1;
+          to_fenced_d = 1'b0;
+          software_d  = 1'b1;
+          to_held_d   = 1'b0;
         end else if ((reset_count_q == RESET_COUNT_LAST) && !regs_ctrl_i.hold && init_done) begin
           state_d    = ROLLBACK_EN ? PAIR_RESTORE : PAIR_RUN;
           rollback_d = 1'b0;
@@ -138,17 +134,16 @@ module mln_pair_ctrl
 
       PAIR_RUN: begin
         if (regs_ctrl_i.reset_req || arb_ctrl_overdraw_i || cmp_ctrl_mismatch_i || replay_fault) begin
-          state_d          = PAIR_DRAIN;
-          fence_d          = 1'b1;
-          to_fenced_d      = arb_ctrl_overdraw_i && !regs_ctrl_i.reset_req;
-          software_d       = regs_ctrl_i.reset_req;
-          to_held_d        = replay_fault;
-          mismatch_drain_d = cmp_ctrl_mismatch_i;
+          state_d     = PAIR_DRAIN;
+          fence_d     = 1'b1;
+          to_fenced_d = arb_ctrl_overdraw_i && !regs_ctrl_i.reset_req;
+          software_d  = regs_ctrl_i.reset_req;
+          to_held_d   = replay_fault;
         end
       end
 
       // A software reset that starts or joins a drain decides its end, then
-      // an overdraw. Only a mismatch or replay slot drain reaches the rollback.
+      // an overdraw. What remains is a mismatch or a replay slot fault.
       PAIR_DRAIN: begin
         software_d  = software_q || regs_ctrl_i.reset_req;
         to_fenced_d = (to_fenced_q || arb_ctrl_overdraw_i) && !software_d;
@@ -170,12 +165,11 @@ module mln_pair_ctrl
       // An uncorrectable word ends the stream, and no final word follows it
       PAIR_RESTORE: begin
         if (regs_ctrl_i.reset_req) begin
-          state_d          = PAIR_DRAIN;
-          fence_d          = 1'b1;
-          to_fenced_d      = 1'b0;
-          software_d       = 1'b1;
-          to_held_d        = 1'b0;
-          mismatch_drain_d = 1'b0;
+          state_d     = PAIR_DRAIN;
+          fence_d     = 1'b1;
+          to_fenced_d = 1'b0;
+          software_d  = 1'b1;
+          to_held_d   = 1'b0;
         end else if (golden_error.valid && golden_error.uncorrectable) begin
           state_d = PAIR_HELD;
         end else if (restore_last) begin
@@ -185,12 +179,11 @@ module mln_pair_ctrl
 
       PAIR_FENCED, PAIR_HELD: begin
         if (regs_ctrl_i.reset_req) begin
-          state_d          = PAIR_DRAIN;
-          fence_d          = 1'b1;
-          to_fenced_d      = 1'b0;
-          software_d       = 1'b1;
-          to_held_d        = 1'b0;
-          mismatch_drain_d = 1'b0;
+          state_d     = PAIR_DRAIN;
+          fence_d     = 1'b1;
+          to_fenced_d = 1'b0;
+          software_d  = 1'b1;
+          to_held_d   = 1'b0;
         end
       end
 
@@ -206,28 +199,26 @@ module mln_pair_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= PAIR_RESET;
-      reset_count_q    <= '0;
-      fence_q          <= 1'b0;
-      clear_q          <= 1'b0;
-      to_fenced_q      <= 1'b0;
-      software_q       <= 1'b0;
-      to_held_q        <= 1'b0;
-      mismatch_drain_q <= 1'b0;
-      rollback_q       <= 1'b0;
-      run_q            <= 1'b0;
-      restore_level_q  <= 1'b0;
+      state_q         <= PAIR_RESET;
+      reset_count_q   <= '0;
+      fence_q         <= 1'b0;
+      clear_q         <= 1'b0;
+      to_fenced_q     <= 1'b0;
+      software_q      <= 1'b0;
+      to_held_q       <= 1'b0;
+      rollback_q      <= 1'b0;
+      run_q           <= 1'b0;
+      restore_level_q <= 1'b0;
     end else begin
-      state_q          <= state_d;
-      run_q            <= state_d == PAIR_RUN;
-      restore_level_q  <= ROLLBACK_EN && (state_d == PAIR_RESTORE);
-      fence_q          <= fence_d;
-      clear_q          <= clear_d;
-      to_fenced_q      <= to_fenced_d;
-      software_q       <= software_d;
-      to_held_q        <= ROLLBACK_EN && to_held_d;
-      mismatch_drain_q <= ROLLBACK_EN && mismatch_drain_d;
-      rollback_q       <= ROLLBACK_EN && rollback_d;
+      state_q         <= state_d;
+      run_q           <= state_d == PAIR_RUN;
+      restore_level_q <= ROLLBACK_EN && (state_d == PAIR_RESTORE);
+      fence_q         <= fence_d;
+      clear_q         <= clear_d;
+      to_fenced_q     <= to_fenced_d;
+      software_q      <= software_d;
+      to_held_q       <= ROLLBACK_EN && to_held_d;
+      rollback_q      <= ROLLBACK_EN && rollback_d;
 
       if (state_d != PAIR_RESET || state_q != PAIR_RESET) begin
         reset_count_q <= '0;
@@ -345,8 +336,9 @@ module mln_pair_ctrl
   // ==========================================================================
 
   // Both pulses line up with the state they announce: rollback_started with
-  // the first cycle of RESTORE or HELD after a mismatch drain, restore_done
-  // with the first cycle of RUN after a rollback.
+  // the first cycle of RESTORE after a mismatch drain, restore_done with the
+  // first cycle of RUN after that restore. The restore of the reset state
+  // counts in neither.
   logic rollback_started_q;
   logic restore_done_q;
 
@@ -355,8 +347,7 @@ module mln_pair_ctrl
       rollback_started_q <= 1'b0;
       restore_done_q     <= 1'b0;
     end else begin
-      rollback_started_q <= ROLLBACK_EN && (state_q == PAIR_DRAIN) && mismatch_drain_q
-          && ((state_d == PAIR_RESTORE) || (state_d == PAIR_HELD));
+      rollback_started_q <= ROLLBACK_EN && (state_q == PAIR_DRAIN) && (state_d == PAIR_RESTORE);
       restore_done_q     <= ROLLBACK_EN && restore_done;
     end
   end

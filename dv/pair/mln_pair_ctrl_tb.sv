@@ -333,8 +333,7 @@ module mln_pair_ctrl_tb
             next           = PAIR_RESTORE;
             model_rollback = 1'b1;
           end
-          model_started = ROLLBACK_EN && model_drain_mismatch
-              && ((next == PAIR_RESTORE) || (next == PAIR_HELD));
+          model_started = ROLLBACK_EN && model_drain_mismatch && (next == PAIR_RESTORE);
         end
       end
 
@@ -724,7 +723,7 @@ module mln_pair_ctrl_tb
     tick();
     idle_inputs();
     wait_state(PAIR_HELD, 10);
-    if (!status.rollback_started) fail("rollback_started missing on the way into HELD");
+    if (status.rollback_started) fail("rollback_started on the way into HELD");
     if (!(event_out.valid && (event_out.kind == EVT_HELD))) fail("EVT_HELD not raised");
     for (int unsigned index = 0; index < 60; index++) begin
       mismatch     = index[0];
