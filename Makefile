@@ -30,8 +30,11 @@ tools-check:
 	done
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on the shipped build
+# Lint: Verilator -Wall and slang on each of the four builds
 # ----------------------------------------------------------------------------
+
+# ROLLBACK_EN,SCRUBBER_EN of the base, rollback, scrubber and full builds
+LINT_BUILDS := 0,0 1,0 0,1 1,1
 
 # slang waivers:
 #   unused-package-parameter  package constants serve the rollback build and software
@@ -43,8 +46,12 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-
                  -Wno-unused-but-set-variable -Wno-unused-port
 
 lint: tools-check
-	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint_waivers.vlt
-	slang --top $(TOP) -Weverything -Werror $(SLANG_WAIVERS) --error-limit 0 -f $(RTL_F)
+	@set -e; for build in $(LINT_BUILDS); do \
+	  params="-GROLLBACK_EN=$${build%,*} -GSCRUBBER_EN=$${build#*,}"; \
+	  echo "lint $$params"; \
+	  verilator --lint-only -Wall --top-module $(TOP) $$params -f $(RTL_F) rtl/lint_waivers.vlt; \
+	  slang --top $(TOP) $$params -Weverything -Werror $(SLANG_WAIVERS) --error-limit 0 -f $(RTL_F); \
+	done
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

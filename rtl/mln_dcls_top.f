@@ -5,6 +5,7 @@ rtl/mln_secded_enc.sv
 rtl/mln_secded_dec.sv
 rtl/mln_tag_parity.sv
 rtl/mln_ram_sp.sv
+rtl/mln_rf_1r1w.sv
 rtl/mln_reset_sync.sv
 rtl/mln_icache_pipe.sv
 rtl/mln_icache_fill.sv
