@@ -54,23 +54,24 @@ The diagram shows one of the four pairs and the shared units.
 1.2  Builds
 -----------
 
-Two build options select the rollback and scrubber parts. Tag parity and ECC
-are always present. The table below lists the builds.
+Two parameters of ``mln_dcls_top``, ``ROLLBACK_EN`` and ``SCRUBBER_EN``,
+select the rollback and scrubber parts. Both are 1 by default. Tag parity and
+ECC are always present. The table below lists the builds.
 
-==================  ===========  ===========  =====================================
-Build               ROLLBACK_EN  SCRUBBER_EN  Status
-==================  ===========  ===========  =====================================
-Base build          0            0            this build, the only one delivered
-Rollback build      1            0            not built yet
-Scrubber build      0            1            not built yet
-Full build          1            1            not built yet
-==================  ===========  ===========  =====================================
+==================  ===========  ===========
+Build               ROLLBACK_EN  SCRUBBER_EN
+==================  ===========  ===========
+Base build          0            0
+Rollback build      1            0
+Scrubber build      0            1
+Full build          1            1
+==================  ===========  ===========
 
-There are no build parameters yet. The BUILD register reports the build
-(section 11). Text marked *(rollback build)* or *(scrubber build)* describes a
-part that the base build does not contain. In the base build the restore port
-of each core is held at zero, the states RESTORE and HELD are not reachable,
-and the retry count and golden-unusable status read zero.
+The BUILD register reports the build (section 11). Text marked *(rollback
+build)* or *(scrubber build)* describes a part that the base build does not
+contain. In the base build the restore port and ``irq_defer`` of each core are
+held at zero, the states RESTORE and HELD are not reachable, and the retry
+count and golden-unusable status read zero.
 
 1.3  Clock and reset
 --------------------
@@ -93,13 +94,15 @@ from the block.
 2.1  Clock, reset and interrupts
 --------------------------------
 
-The table below lists the clock, reset and interrupt ports.
+The table below lists the clock, reset, boot address and interrupt ports.
 
 ==================  =====  =====  ==============================================
 Port                Dir    Width  Description
 ==================  =====  =====  ==============================================
 ``clk_i``           in     1      clock, 575 MHz
 ``rst_ni``          in     1      block reset, asynchronous, active low
+``boot_addr_i``     in     4x64   reset vector of pair p's cores in element p,
+                                  stable while the pair is in RESET
 ``irq_error_o``     out    4      bit p is high while pair p has a record queued
 ``irq_fatal_o``     out    4      bit p is high while pair p is FENCED or HELD
                                   or its golden state is unusable
@@ -168,6 +171,8 @@ Field                       Width  Description
 ``restore.last``            1      final word of a restore
 ``restore.target``          7      restore target (section 3.5)
 ``restore.value``           64     restored value
+``irq_defer``               1      *(rollback build)* the core takes no interrupt while it is
+                                   high (section 3.3), 0 in the base build
 ==========================  =====  ============================================================
 
 2.3  Verified retire outputs
@@ -283,6 +288,10 @@ check them, and a bound checker asserts the first one on the main core's port.
    slot number.
 6. Stores do not update the instruction cache. A core that writes code must
    not fetch it before a pair reset.
+7. *(rollback build)* A core takes no interrupt in a cycle in which
+   ``irq_defer`` is high. The block raises it after a rollback while the
+   replay slot waits for the replayed device load (section 5.4), so that the
+   load is not preceded by a trap at its PC.
 
 3.4  Core reset and restore
 ---------------------------
@@ -299,7 +308,9 @@ it takes a full reset and starts at its reset vector.
 cycles in ascending target order, the word for target 80 with ``restore.last``
 set. A core must accept the words in any order. The main core's ``rst_n`` rises
 in the cycle after the final word, and the shadow core sees both two cycles
-later.
+later. Every release of the cores in the rollback build follows a restore,
+also after a block or pair reset, when the restored state is the reset state
+of section 6.6.
 
 3.5  Restore targets and CSR slots
 ----------------------------------
@@ -542,14 +553,32 @@ load twice (section 15).
 In the base build the slot is captured and freed but does not answer a load,
 and it is not visible at the ports.
 
-*(rollback build)* After a rollback the restored core presents the load again.
-A device load with the slot's address and size is answered from the slot,
-data and error flag included, with no bus read and no new event. A device load
-that differs frees the slot, raises ``EVT_REPLAY_DIVERGE`` with its own address
-and issues normally. The core defers interrupts until the replayed load has
-retired. A final record with the slot's PC that commits before the slot has
-answered the replayed load (a fetch error at that PC, for example) ends in
-HELD, because the slot would otherwise be freed and the load repeated.
+*(rollback build)* The slot must be free before a device load issues, so a
+load that finds it occupied waits at the head of the store buffer. Each
+rollback arms a slot that holds a load, and the restored core then presents
+that load again. The first device load that reaches the head of the store
+buffer after the restart is checked against the armed slot, under the issue
+conditions of section 5.2 other than the free slot. A load with the slot's
+address and size is answered from the slot, data and error flag included,
+with no bus read and no new event. A load that differs frees the slot, raises
+``EVT_REPLAY_DIVERGE`` with its own address and issues normally from the next
+cycle. A later rollback before the load's instruction commits arms the slot
+again, and the load is answered from it again.
+
+For a load accepted in cycle t whose older stores have all been answered, the
+answer from the slot reaches the main core in cycle t+5. A diverging load
+raises its event in t+5 and requests its read from t+5.
+
+The main core's ``irq_defer`` is high while an armed slot holds a load, from
+the second cycle of RESTORE to the cycle in which the slot is freed by the
+load's own commit or by a diverging load. The shadow core sees it two cycles
+later.
+
+A final record with the slot's PC (any final record when the slot has no PC)
+that commits while the armed slot has not yet answered the replayed load, a
+trap at that PC for example, leaves the slot occupied and ends in HELD,
+because the slot would otherwise be freed and the load repeated. The pair is
+fenced in the next cycle, and the drain ends in HELD with ``EVT_HELD``.
 
 6  Lockstep Compare and Pair Control
 ====================================
@@ -630,7 +659,12 @@ caused by an error beat that ends the last fill of a drain therefore still
 arrives in DRAIN and decides the end of the drain.
 
 The pair clear (section 12.2) is applied in the first cycle of RESET that
-follows a drain, which is the first of the 16 reset cycles.
+follows a drain, which is the first of the 16 reset cycles. *(rollback build)*
+The golden file initialisation starts with the pair clear. A drain that ends
+in RESTORE or HELD applies no pair clear, so the cache contents, the token
+bucket, the replay slot and the retry count are kept. The comparator is
+cleared in every cycle of RESTORE instead, which releases the mismatch latch
+before the cores run again.
 
 The table below lists the transitions.
 
@@ -638,10 +672,14 @@ The table below lists the transitions.
 From            Condition                                       To          Action
 ==============  ==============================================  ==========  ==============================
 block reset     reset released                                  RESET       16-cycle count starts
-RESET           16 cycles passed and ``PAIR_CTRL.HOLD`` clear   RUN         cores leave reset
+RESET           16 cycles passed and ``PAIR_CTRL.HOLD`` clear   RUN         cores leave reset (base build)
+RESET           16 cycles passed, ``PAIR_CTRL.HOLD`` clear      RESTORE     initial restore, no retry
+                and golden file initialised                                 counted *(rollback build)*
 RESET           software pair reset                             DRAIN       fence, the sequence restarts
 RUN             mismatch latched                                DRAIN       fence, ``EVT_MISMATCH``
 RUN             token taken with none left (overdraw)           DRAIN       fence, ``EVT_TOKEN_FENCE``
+RUN             final record at the armed replay slot's PC      DRAIN       fence *(rollback build)*
+                before the slot answered (section 5.4)
 RUN, FENCED,    software pair reset                             DRAIN       fence
 HELD, RESTORE
 DRAIN           drain complete, and a software pair reset       RESET       pair clear
@@ -654,7 +692,10 @@ DRAIN           drain complete after a mismatch, with the       RESTORE     *(ro
                 retry count below 3 and golden state usable
 DRAIN           drain complete after a mismatch, with the       HELD        ``EVT_HELD``
                 retry count at 3 or golden state unusable                   *(rollback build)*
-RESTORE         final word sent                                 RUN         retry count + 1
+DRAIN           drain complete after a replay slot fault        HELD        ``EVT_HELD``
+                                                                            *(rollback build)*
+RESTORE         final word sent                                 RUN         retry count + 1 after a
+                                                                            mismatch drain
 RESTORE         golden double-bit error                         HELD        ``EVT_GOLDEN_DOUBLE``,
                                                                             ``EVT_HELD``
 ==============  ==============================================  ==========  ==============================
@@ -676,6 +717,16 @@ overdraw, or one cycle later when ``EVT_MISMATCH`` takes the control event
 source in that cycle.
 Later overdraws in the same drain raise no event, and entry into FENCED raises
 none.
+
+The control event source raises at most one event per cycle. Events that fall
+due in one cycle are raised in this order, one per cycle: ``EVT_MISMATCH``,
+``EVT_TOKEN_FENCE``, ``EVT_GOLDEN_SINGLE`` or ``EVT_GOLDEN_DOUBLE``,
+``EVT_HELD``. Only two pairs can meet. A mismatch and the first overdraw are
+described above. A golden word with a double-bit error in cycle w raises
+``EVT_GOLDEN_DOUBLE`` in w+1, the first cycle of HELD, and ``EVT_HELD`` in
+w+2. Otherwise ``EVT_HELD`` is raised in the first cycle of HELD, and a golden
+error in the cycle after its word. Golden errors arrive only in RESTORE, where
+nothing else is raised.
 
 6.3  Mismatch sequence without rollback
 ---------------------------------------
@@ -732,32 +783,91 @@ the fence, drain, clear and 16-cycle reset from any state and always ends in
 RESET and then RUN, also when an overdraw arrives during its drain (section
 6.2). It does not touch the registers, the record queues, the counters or any
 other pair. For a write whose access phase is in cycle a, the pair is in DRAIN
-from cycle a+2.
+from cycle a+2. *(rollback build)* RESET is followed by the restore of the
+reset state (section 6.5.1). A software pair reset in RESTORE cuts the stream,
+and the cores discard the words they received.
 
 ``PAIR_CTRL.HOLD`` keeps a pair in RESET, with its cores in reset, for as long
 as it is set. HOLD acts only in RESET. Setting it in RUN has no effect until
 the next reset, so software stops a pair by writing RESET and HOLD as 1 in one
 write. When a write with its access phase in cycle a clears HOLD after the 16
-cycles have passed, the pair is in RUN from cycle a+2.
+cycles have passed, the pair is in RUN from cycle a+2 (in RESTORE in the
+rollback build, once the golden file is initialised).
 
 6.5  Rollback
 -------------
 
-*(rollback build, not in this build)* A mismatch runs this sequence:
+*(rollback build)* A mismatch runs this sequence:
 
-1. Fence and drain as in section 6.2.
+1. Fence and drain as in section 6.2, without a pair clear.
 2. Restore: the 81 golden words are read, corrected through a SECDED decoder
-   and sent to both cores, one per cycle. A corrected single-bit error raises
-   ``EVT_GOLDEN_SINGLE``. A double-bit error ends the restore in HELD.
+   and sent to both cores, one per cycle (section 6.6.3). A corrected
+   single-bit error raises ``EVT_GOLDEN_SINGLE`` with the syndrome and, in the
+   set field, the target. A double-bit error ends the restore in HELD.
 3. Release: both cores leave reset and the retry count increments.
 
+The restore level (``ctrl_golden_restore_i``) is high in every cycle of
+RESTORE. The table below gives the timing for a main core output in cycle t
+that differs from the shadow core's output in t+2. Cycle d is the first cycle
+in which the drain is complete, and the first restore word comes two cycles
+after the level rises, or four when a golden write is still under way.
+
+===========  ==============================================================
+Cycle        At the ports
+===========  ==============================================================
+t to t+6     as in section 6.3
+d+1          state RESTORE, restore level high, ``rollback_started`` pulse,
+             no pair clear
+d+3          first restore word (target 0) to the main core, d+5 at the latest
+d+83         final word (target 80, ``restore.last``), d+85 at the latest
+d+84         state RUN, main ``rst_n``, ``fetch_ready`` and ``data_ready`` high,
+             retry count incremented, ``restore_done`` pulse, d+86 at the latest
+d+86         shadow ``rst_n`` high, d+88 at the latest
+===========  ==============================================================
+
+The earliest d is t+5, so with nothing to drain the main core leaves reset in
+t+89 and the shadow core in t+91, or t+93 at the latest. This leaves 27
+cycles of the 120-cycle restart budget (section 14) for drain cycles without
+an AXI read or write outstanding, such as verified stores that wait for the
+write channel behind other pairs.
+
 The retry count clears when K instructions (``RETRY_WINDOW``) have committed
-without a mismatch. A mismatch that arrives with the retry count at 3 ends in
-HELD. A pair therefore runs its first try and three retries. A mismatch while the
-golden state is unusable also ends in HELD. The comparator is off during DRAIN
-and RESTORE, and a second fault in that window does not start a second
-rollback. A mismatch is followed by both cores running again within 120 cycles,
-not counting the cycles spent waiting for AXI responses (section 14).
+without a mismatch since the pair last entered RUN. It reads zero from the
+second cycle after the compare of the K-th final record. K = 0 turns the
+window off, and the count then clears only with a pair clear or a block
+reset. A mismatch drain that ends with the retry count at 3 ends in HELD, so
+a pair runs its first try and three retries. A mismatch while the golden state
+is unusable also ends in HELD. The comparator is off during DRAIN and RESTORE,
+and a second fault in that window does not start a second rollback.
+
+The restore of the reset state that follows every block and pair reset counts
+no retry. ``rollback_started`` pulses in the first cycle of RESTORE after a
+mismatch drain, and ``restore_done`` in the first cycle of RUN after that
+restore. Neither pulses for the restore of the reset state, nor on the way
+into HELD. ``RECOVERY`` counts these pulses (section 11.2).
+
+6.5.1  Release after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+*(rollback build)* After a block or pair reset the cores are released through
+a restore of the reset state, RESET to RESTORE to RUN. The pair enters RESTORE
+in the first cycle in which the 16 reset cycles have passed, HOLD is clear and
+the golden file reports its initialisation done. The initialisation takes 64
+cycles (section 6.6.1), so it decides the length of RESET. The table below
+gives the timing, with cycle 0 the first cycle after the block reset and cycle
+p the cycle of the pair clear, both with HOLD clear.
+
+===========  ==========================  ===========================
+Event        After a block reset         After a pair clear in p
+===========  ==========================  ===========================
+RESTORE      65                          p+66
+first word   67, 69 at the latest        p+68, p+70 at the latest
+RUN          148, 150 at the latest      p+149, p+151 at the latest
+===========  ==========================  ===========================
+
+The pair clear falls in the cycle after the drain is complete, so a software
+pair reset releases the main core 150 cycles after the end of its drain at
+the earliest, against 17 in the base build.
 
 6.6  Golden file
 ----------------
@@ -1313,14 +1423,15 @@ the block.
 
 A pair reset is a synchronous clear of one pair's control state, applied only
 after the pair has been fenced and its traffic drained. It clears the cache
-valid bits, replacement state and fill slots, the store buffer, the
-comparator and its delay lines, the commit queue, the replay slot, the retry
-count, and the pair's token bucket (to full), wait count and demotion. It
-does not touch the shared units, the registers, the record queue, the counters
-or another pair. Its sources are the software pair reset and the mismatch
-sequence of the base build. It is applied only on the step from DRAIN to
-RESET. Because the drain comes first, no AXI4 response for the pair can arrive
-after the clear.
+valid bits, replacement state and fill slots, the store buffer, the comparator
+and its delay lines, the commit queue, the replay slot, the retry count, and
+the pair's token bucket (to full), wait count and demotion. It does not touch
+the shared units, the registers, the record queue, the counters or another
+pair. Its sources are the software pair reset and the mismatch sequence of the
+base build. It is applied only on the step from DRAIN to RESET. *(rollback
+build)* It also starts the initialisation of the golden file (section 6.6).
+Because the drain comes first, no AXI4 response for the pair can arrive after
+the clear.
 
 12.3  Outputs during reset
 --------------------------
@@ -1335,7 +1446,10 @@ Output                                    Value
 ``dcls_core_o[p][r].rst_n``               0
 ``fetch_ready``, ``data_ready``           0
 ``fetch_rsp``, ``load_rsp``               valid 0
-``restore``                               valid 0 in the base build
+``restore``                               valid 0 in the base build, valid only in RESTORE
+                                          in the rollback build, every field 0 when not valid
+``irq_defer``                             0 in the base build, see section 5.4 in the
+                                          rollback build
 ``dcls_trace_o[p]``                       valid 0 (block reset only)
 ``axi_ar_o``, ``axi_aw_o``, ``axi_w_o``   valid 0 (block reset only)
 ``axi_r_ready_o``, ``axi_b_ready_o``      0 (block reset only)
@@ -1352,7 +1466,10 @@ without wait states and reads the reset values, and RREADY and BREADY are
 high. In the first cycle of RUN after a block or pair reset, the main core's
 ``rst_n``, ``fetch_ready`` and ``data_ready`` are high, and a fetch or store
 presented in that cycle is accepted. The cache is empty then, and the first
-fetch misses. After a pair reset ``PAIR_STATUS`` shows RUN, a full bucket and
+fetch misses. The same holds for the first cycle of RUN after a rollback, when
+the cache keeps the lines it held. *(rollback build)* The first RUN cycle
+after a reset follows the restore of the reset state, with the timing of
+section 6.5.1. After a pair reset ``PAIR_STATUS`` shows RUN, a full bucket and
 no demotion, and the pair's records and counters are unchanged.
 
 Inside the block, the AXI4 master takes a read or a store from the second
@@ -1412,6 +1529,15 @@ fence and a granted fill or issued device load    the read completes during DRAI
                                                   device load error still raises ``EVT_LOAD_ERROR``
 fence and a device load waiting for a store       the load is dropped when it reaches the head of the store buffer,
                                                   verified stores before and behind it are written
+double-bit golden word and the step into HELD     ``EVT_GOLDEN_DOUBLE`` in the first HELD cycle, ``EVT_HELD`` one
+                                                  cycle later *(rollback build)*
+software pair reset in RESTORE                    the stream is cut, fence, drain, RESET and the restore of the
+                                                  reset state *(rollback build)*
+mismatch after the K-th clean commit              the retry count is zero when the drain ends, and a usable golden
+                                                  state gives RESTORE *(rollback build)*
+restarted device load and the armed replay slot   answered from the slot or diverging, see section 5.4
+                                                  *(rollback build)*
+commit at the slot's PC before the slot answered  fence, drain, HELD, the slot stays occupied *(rollback build)*
 ================================================  ==================================================================
 
 14  Targets
