@@ -6,7 +6,9 @@
 // properties hold whatever the cache requests.
 module mln_pair_fence_formal
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b0
+) (
   input logic                           clk_i,
   input logic                           rst_ni,
   input mln_core_out_t  [NUM_ROLES-1:0] core_pair_i,
@@ -34,7 +36,8 @@ module mln_pair_fence_formal
   mln_event_t       [EVT_SRC_N-1:0] pair_fcu_event;
 
   mln_pair #(
-    .PAIR_ID(0)
+    .PAIR_ID    (0),
+    .ROLLBACK_EN(ROLLBACK_EN)
   ) u_pair (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
