@@ -118,8 +118,7 @@ module mln_scrubber_checker
   assign delay_cycle = icache_scrub_event_i.valid || ctrl_scrub_pause_i ||
                        (scrub_golden_req_o.valid && !golden_scrub_ack_i);
 
-  assign sweep_bound = COUNT_W'(CACHE_ROWS) * (COUNT_W'(interval_max_q) + 1) +
-                       COUNT_W'(GOLDEN_CYCLES) + slack_q;
+  assign sweep_bound = CACHE_ROWS * (COUNT_W'(interval_max_q) + 1) + GOLDEN_CYCLES + slack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +130,7 @@ module mln_scrubber_checker
       slack_q        <= '0;
       interval_max_q <= '0;
     end else if (scrub_ctrl_sweep_done_o) begin
-      sweep_cycles_q <= COUNT_W'(1);
+      sweep_cycles_q <= 1;
       slack_q        <= COUNT_W'(delay_cycle);
       interval_max_q <= cfg_i.scrub_interval;
     end else begin
@@ -192,7 +191,7 @@ module mln_scrubber_checker
 
   a_golden_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !GOLDEN_EN |-> !scrub_golden_req_o.valid)
+    GOLDEN_EN || !scrub_golden_req_o.valid)
   else $error("golden request without the golden file");
 
   a_golden_paused :
@@ -233,21 +232,23 @@ module mln_scrubber_checker
     icache_scrub_event_i.valid |-> scrub_fcu_event_o == icache_scrub_event_i)
   else $error("cache finding not forwarded");
 
-  a_golden_finding_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (GOLDEN_EN && golden_scrub_event_i.valid && !icache_scrub_event_i.valid) |->
-      scrub_fcu_event_o == golden_scrub_event_i)
-  else $error("golden finding not forwarded");
-
   a_no_event_invented :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     scrub_fcu_event_o.valid |->
       (icache_scrub_event_i.valid || (GOLDEN_EN && golden_scrub_event_i.valid)))
   else $error("event raised without a finding");
 
-  a_golden_finding_timing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (GOLDEN_EN && golden_scrub_event_i.valid) |-> (golden_ack_history_q != '0))
-  else $error("golden finding more than %0d cycles after its read", GOLDEN_DELAY);
+  if (GOLDEN_EN) begin : g_golden_rules
+    a_golden_finding_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (golden_scrub_event_i.valid && !icache_scrub_event_i.valid) |->
+        scrub_fcu_event_o == golden_scrub_event_i)
+    else $error("golden finding not forwarded");
+
+    a_golden_finding_timing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      golden_scrub_event_i.valid |-> (golden_ack_history_q != '0))
+    else $error("golden finding more than %0d cycles after its read", GOLDEN_DELAY);
+  end
 
 endmodule
