@@ -62,7 +62,12 @@ R6    In the pair 0 error storm, pair 0 keeps two     high      A pair is demote
       fills at normal priority for eight refetches              below its depth, keeps one read in flight       ``top_target_storm``
       and a failed fill takes no token. A victim's              while demoted, and a fill error response takes
       prefetch ends eighth on R, near cycle 52                  a token. The worst case becomes about 47
-      against 48.                                               cycles.
+      against 48.                                               cycles. With L1 (section 5) no pair prefetches
+                                                                before a clean fill, so the eight-slot burst
+                                                                of this case no longer occurs at cold start.
+                                                                ``top_r6_storm`` now checks that no unproven
+                                                                pair prefetches and that every victim fill
+                                                                ends within 48 cycles.
 R7    Weights 4, 1, 1, 1. Pair 0 takes three grants   high      Earliest-deadline override on per-pair wait     ``arbiter_r7``, ``arbiter_random``,
       while pairs 1 to 3 start waiting together.                counts. The weighted choice stands only while   ``arbiter.sby`` (induction)
       All three reach the limit at once, and two of             it keeps every waiting pair within the bound.
@@ -173,13 +178,14 @@ Row   Failing case                                    Severity  Fix             
 ====  ==============================================  ========  ==============================================  ============================================
 L1    The four pairs leave the block reset together   high      A pair is proven by its first fill that ends    ``arbiter_proven``, ``arbiter_random``,
       in the pair 0 storm, and all eight fill slots             with every beat OKAY, and loses the proof at    ``arbiter.sby`` (induction),
-      request within three cycles, before pair 0                the block reset and at its pair clear. While    ``axi_master_traffic``,
-      has seen an error. Eight fills of four beats              some pair is proven, an unproven pair is        ``top_r6_storm``, ``top_target_storm``
-      share one R channel behind a 20-cycle read                granted only with no read in flight. It is      (both known issues)
-      latency, and the last victim fill ends after              then not waiting, and the four-grant bound
-      up to 53 cycles against 48.                               covers only waiting pairs (sections 7.1 and
-                                                                7.3). The rule holds pair 0 to one read after
-                                                                each software reset. It cannot act in the
-                                                                cold-start burst, where no pair is proven yet,
-                                                                and the burst still takes up to 53 cycles.
+      request within three cycles, before pair 0                the block reset and at its pair clear. An       ``axi_master_traffic``, ``top_r6_storm``,
+      has seen an error. Eight fills of four beats              unproven pair makes no next-line prefetch.      ``top_target_storm``
+      share one R channel behind a 20-cycle read                While some pair is proven, an unproven pair is
+      latency, and the last victim fill ends after              granted only with no read in flight, is then
+      up to 53 cycles against 48.                               not waiting, and the four-grant bound covers
+                                                                only waiting pairs (interface sections 4.2,
+                                                                7.1 and 7.3). The cold-start burst holds the
+                                                                four demand fills only, and pair 0 keeps one
+                                                                read and no prefetch after each software
+                                                                reset.
 ====  ==============================================  ========  ==============================================  ============================================

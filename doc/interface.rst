@@ -375,7 +375,8 @@ If that fill failed, the fetch misses again and starts a new fill.
 When a demand miss leaves the second slot free, the cache also checks the next
 sequential line (line address plus 64). A next line that is absent, not being
 filled and outside the device region is fetched as a prefetch, starting at its
-first half line. A demand fetch that finds its line being prefetched waits for
+first half line. A pair that is not proven (section 7.3) makes no such check
+and no prefetch. A demand fetch that finds its line being prefetched waits for
 that fill, which keeps the read class of a prefetch (section 7.1).
 
 Which way a fill replaces is not visible at the ports. Replacement takes an
@@ -958,16 +959,20 @@ and restarts the refills.
 
 A pair is proven once one of its fills has ended with every beat OKAY. The
 block reset and the pair clear leave a pair unproven, and device loads do not
-prove it. While at least one pair is proven, a pair that is not is granted
-only when it has no read in flight, counted from grant to last beat. Such a
-pair is held while it has a read in flight and is then not waiting in the
-sense of section 7.1. A pair that comes out of its pair reset into an error
-storm therefore keeps at most one read on the R channel, while the pairs that
-run cleanly keep theirs.
+prove it. Two rules keep an unproven pair from crowding the R channel:
 
-After the block reset no pair is proven, so the limit does not act until the
-first fill of any pair has ended clean. The limit and the demotion of section
-7.2 act together. A demoted pair is held to one read in flight in any case.
+* An unproven pair makes no next-line prefetch (section 4.2). It prefetches
+  again from its first demand miss after it is proven.
+* While at least one pair is proven, a pair that is not is granted only when
+  it has no read in flight, counted from grant to last beat. Such a pair is
+  held while it has a read in flight and is then not waiting in the sense of
+  section 7.1.
+
+After the block reset no pair is proven, so every pair starts with demand
+fills only and the cold-start burst holds no prefetch. A pair that comes out of its pair reset into an error storm keeps
+at most one read on the R channel and makes no prefetch, while the pairs that
+run cleanly keep theirs. The hold and the demotion of section 7.2 act
+together. A demoted pair is held to one read in flight in any case.
 
 8  AXI4 Master Behaviour
 ========================

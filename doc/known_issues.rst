@@ -34,46 +34,19 @@ Coverage in CI                         ``make coverage`` passes but is not run b
 2  Failing tests
 ================
 
-Each test below fails today and stays in ``dv/tests.list``. The runner reads
-``dv/known_fail.list``, reports these tests as known issues and does not fail
-the run on them. The table gives each failing test and the reason seen in it.
-
-=============================  ==============================================================
-Test                           Reason
-=============================  ==============================================================
-``top_r6_storm``               Victim fills of the cold-start burst take up to 53 cycles
-                               against 48 over four seeds. All eight fill slots request
-                               before any pair has proven itself or pair 0 has seen an
-                               error, so no arbitration rule can single out pair 0. Fills
-                               after pair 0's first error response take at most 44 cycles.
-``top_target_storm``           Victim fills of the cold-start burst take up to 53 cycles
-                               against 48 over four seeds, also in the run without errors.
-                               Fills after pair 0's first error response take at most 45
-                               cycles. Throughput meets its target (99.4% or more).
-=============================  ==============================================================
+No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
+empty. The runner reads that file, reports the tests listed in it as known
+issues and does not fail the run on them.
 
 3  Missed targets
 =================
 
-The table lists each target of the requirements that a test measures and
-misses, with the best figure and the make target that measured it.
-
-=======================================  ===========  ========================================  =========================
-Target                                   Requirement  Best figure                               Measured by
-=======================================  ===========  ========================================  =========================
-Victim fill latency in the pair 0 storm  48 cycles    49 to 53 cycles at cold start, 45 cycles  ``make test``
-                                                      once pair 0 has seen an error             (``top_target_storm``)
-=======================================  ===========  ========================================  =========================
-
-The cold-start figure is set by eight line fills of four beats that share one
-R channel with a 20-cycle latency. The 32 beats end at least 52 cycles after
-the first demand request, so a victim fill that ends last misses the target.
-Pair 0 can be told apart only by its first error response, which arrives
-after every fill of the burst has been issued. The demotion of pair 0 at its
-first token and the hold of unproven pairs (section 7.3 of the specification)
-act only after that point. Holding a second read of every pair until it has
-proven itself was tried and made the burst worse (64 cycles), because the
-victims' prefetches then wait for their own demand fills.
+Every target of the requirements that a test measures is met. The victim fill
+latency in the pair 0 storm was the last one missed. It is met since rule L1
+of the design review, which keeps unproven pairs from prefetching (section
+7.3 of the specification). Over six seeds the cold-start fills take at most
+37 cycles and the fills after pair 0's first error at most 48, with victim
+throughput of 99.0% or more.
 
 4  Weaknesses found by review
 =============================

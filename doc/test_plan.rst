@@ -146,8 +146,11 @@ Test                                Checks                                      
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
 ``arbiter_storm``                   all eight slots requested within three cycles, pair 0      exists
                                     demoted
-``arbiter_refill``                  refill timing                                              exists
+``arbiter_refill``                  refill timing, no refill from an overdraw to the pair      exists
+                                    clear
 ``arbiter_reset``                   reset in mid-traffic                                       exists
+``arbiter_proven``                  rule L1, one read in flight for an unproven pair while     exists
+                                    another is proven, proof lost at the pair clear
 ``token_bucket_depth``              review row P8, depth lowered below the spent count and     exists
                                     raised back, against a spent-count model
 ``token_bucket_random``             the same model with random takes, clears, refill periods   exists
@@ -239,13 +242,16 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6, all eight slots requested within three cycles         known issue
+``top_r6_storm``                          R6 under rule L1: no pair prefetches before one of its    exists
+                                          own fills ended clean, and every victim fill within 48
+                                          cycles. The original premise, eight slots within three
+                                          cycles, cannot occur at cold start since L1.
 ``top_s2_device_prefetch``                S2, code in the last line below the device region         exists
 ``top_s5_failed_prefetch_no_token``       S5, failed prefetches far beyond the bucket depth         exists
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``                      targets of 90% and 48 cycles                              known issue
+``top_target_storm``                      targets of 90% and 48 cycles                              exists
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
 ``top_second_error_drain``                corner case 4 in the base build                           planned
@@ -355,18 +361,8 @@ No.  Counterexample                  Stimulus and expected result               
 7  Known Issues
 ===============
 
-The tests below are listed in ``dv/known_fail.list`` as failing today, with
-the reasons given there. They stay in the suite, and ``make test`` reports
-them without failing.
-
-==================================  ======================================================================
-Test                                Reason
-==================================  ======================================================================
-``top_r6_storm``                    victim fills of the cold-start burst take up to 50 cycles against 48,
-                                    because all eight slots request before pair 0 has seen an error
-``top_target_storm``                victim fills of the cold-start burst take 50 to 53 cycles against 48
-                                    (53 also without errors), 43 at most once pair 0 has seen an error
-==================================  ======================================================================
+No test is listed in ``dv/known_fail.list`` today. A test listed there stays
+in the suite, and ``make test`` reports it without failing.
 
 8  Cover Points
 ===============

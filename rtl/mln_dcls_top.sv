@@ -76,6 +76,7 @@ module mln_dcls_top
 
   mln_rd_req_t      [NUM_PAIRS-1:0][RD_SRC_N-1:0] pair_arb_rd_req;
   logic             [NUM_PAIRS-1:0][RD_SRC_N-1:0] arb_pair_grant;
+  logic             [NUM_PAIRS-1:0]               arb_pair_proven;
   mln_rd_issue_t                                  arb_axi_rd;
   logic                                           axi_arb_ar_free;
   logic             [NUM_PAIRS-1:0]               axi_arb_rd_done;
@@ -116,6 +117,7 @@ module mln_dcls_top
       .pair_arb_clear_o      (pair_arb_clear[p]),
       .pair_arb_rd_req_o     (pair_arb_rd_req[p]),
       .arb_pair_grant_i      (arb_pair_grant[p]),
+      .arb_pair_proven_i     (arb_pair_proven[p]),
       .axi_pair_rd_rsp_i     (axi_pair_rd_rsp[p]),
       .pair_arb_token_take_o (pair_arb_token_take[p]),
       .arb_pair_overdraw_i   (arb_pair_overdraw[p]),
@@ -138,6 +140,7 @@ module mln_dcls_top
     .pair_arb_clear_i      (pair_arb_clear),
     .pair_arb_rd_req_i     (pair_arb_rd_req),
     .arb_pair_grant_o      (arb_pair_grant),
+    .arb_pair_proven_o     (arb_pair_proven),
     .arb_axi_rd_o          (arb_axi_rd),
     .axi_arb_ar_free_i     (axi_arb_ar_free),
     .axi_arb_rd_done_i     (axi_arb_rd_done),

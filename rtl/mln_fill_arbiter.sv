@@ -20,6 +20,7 @@ module mln_fill_arbiter
   // Read requests and grants
   input  mln_rd_req_t [NUM_PAIRS-1:0][RD_SRC_N-1:0] pair_arb_rd_req_i,
   output logic        [NUM_PAIRS-1:0][RD_SRC_N-1:0] arb_pair_grant_o,
+  output logic        [NUM_PAIRS-1:0]               arb_pair_proven_o,
 
   // AR register of the master
   output mln_rd_issue_t                 arb_axi_rd_o,
@@ -222,7 +223,8 @@ module mln_fill_arbiter
     end
   end
 
-  assign any_proven = proven_q != '0;
+  assign any_proven        = proven_q != '0;
+  assign arb_pair_proven_o = proven_q;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_held
     assign held[p] = any_proven && !proven_q[p] && (flight_q[p] != '0);

@@ -23,6 +23,7 @@ module mln_icache
     output mln_fetch_rsp_t                  icache_core_rsp_o,
     output mln_rd_req_t    [FILL_SLOTS-1:0] icache_arb_rd_req_o,
     input  logic           [FILL_SLOTS-1:0] arb_icache_grant_i,
+    input  logic                            arb_icache_proven_i,
     input  mln_rd_rsp_t                     axi_icache_rd_rsp_i,
     output logic           [           1:0] icache_arb_token_take_o,
     input  mln_scrub_req_t                  scrub_icache_req_i,
@@ -449,10 +450,17 @@ module mln_icache
   // Next-line probe
   // ==========================================================================
 
+  // No next line is prefetched until a fill of this pair has ended with
+  // every beat OKAY, so a pair that starts into an error storm adds no
+  // prefetches to the burst of fills after a reset.
+  logic probe_start;
+
+  assign probe_start = pipe_probe && arb_icache_proven_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) probe_valid_q <= 1'b0;
     else if (kill) probe_valid_q <= 1'b0;
-    else if (pipe_probe) probe_valid_q <= 1'b1;
+    else if (probe_start) probe_valid_q <= 1'b1;
     else if (probe_go) probe_valid_q <= 1'b0;
   end
 

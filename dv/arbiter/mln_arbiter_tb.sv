@@ -44,6 +44,7 @@ module mln_arbiter_tb;
   logic          [NUM_PAIRS-1:0]               clear;
   mln_rd_req_t   [NUM_PAIRS-1:0][RD_SRC_N-1:0] req;
   logic          [NUM_PAIRS-1:0][RD_SRC_N-1:0] grant;
+  logic          [NUM_PAIRS-1:0]               proven;
   mln_rd_issue_t                               issue;
   logic                                        ar_free;
   logic          [NUM_PAIRS-1:0]               rd_done;
@@ -61,6 +62,7 @@ module mln_arbiter_tb;
     .pair_arb_clear_i     (clear),
     .pair_arb_rd_req_i    (req),
     .arb_pair_grant_o     (grant),
+    .arb_pair_proven_o    (proven),
     .arb_axi_rd_o         (issue),
     .axi_arb_ar_free_i    (ar_free),
     .axi_arb_rd_done_i    (rd_done),
@@ -219,6 +221,8 @@ module mln_arbiter_tb;
     end
     for (int p = 0; p < NUM_PAIRS; p++) begin
       holds_seen += int'(model.requesting(p) && !model.demoted(p) && model.held(p));
+      check($sformatf("pair %0d proven %b, expected %b", p, proven[p], model.proven[p]),
+            proven[p] === model.proven[p]);
       check($sformatf("pair %0d tokens %0d, expected %0d", p, tokens[p], model.tokens[p]),
             tokens[p] === 4'(model.tokens[p]));
       check($sformatf("pair %0d demoted", p), demoted[p] === (model.tokens[p] < model.depth));

@@ -54,6 +54,7 @@ module mln_icache_tb;
       .icache_core_rsp_o       (icache_core_rsp),
       .icache_arb_rd_req_o     (icache_arb_rd_req),
       .arb_icache_grant_i      (arb_icache_grant),
+      .arb_icache_proven_i     (1'b1),
       .axi_icache_rd_rsp_i     (axi_icache_rd_rsp),
       .icache_arb_token_take_o (icache_arb_token_take),
       .scrub_icache_req_i      (scrub_icache_req),

@@ -27,6 +27,7 @@ module mln_arbiter_formal
   // ==========================================================================
 
   logic          [NUM_PAIRS-1:0][RD_SRC_N-1:0] arb_pair_grant;
+  logic          [NUM_PAIRS-1:0]               arb_pair_proven;
   mln_rd_issue_t                               arb_axi_rd;
   logic                                        axi_arb_ar_free;
   logic          [NUM_PAIRS-1:0]               axi_arb_rd_done;
@@ -51,6 +52,7 @@ module mln_arbiter_formal
     .pair_arb_clear_i     (pair_arb_clear_i),
     .pair_arb_rd_req_i    (pair_arb_rd_req_i),
     .arb_pair_grant_o     (arb_pair_grant),
+    .arb_pair_proven_o    (arb_pair_proven),
     .arb_axi_rd_o         (arb_axi_rd),
     .axi_arb_ar_free_i    (axi_arb_ar_free),
     .axi_arb_rd_done_i    (axi_arb_rd_done),
@@ -322,7 +324,7 @@ module mln_arbiter_formal
         assert (32'(u_fill_arbiter.wait_q[pair]) == 32'(others_granted_q[pair]));
         assert (u_fill_arbiter.flight_q[pair] == flight[pair]);
         assert (!outstanding_q[pair*4+3]);
-        assert (u_fill_arbiter.proven_q[pair] == proven_q[pair]);
+        assert (arb_pair_proven[pair] == proven_q[pair]);
         for (int unsigned slot = 0; slot < FILL_SLOTS; slot++) begin
           assert (u_axi_master.fill_error_q[pair][slot] == error_seen_q[pair*4+slot]);
         end

@@ -14,6 +14,7 @@ module mln_icache_formal
     input mln_cfg_t                        cfg_i,
     input mln_fetch_req_t                  core_icache_req_i,
     input logic           [FILL_SLOTS-1:0] arb_icache_grant_i,
+    input logic                            arb_icache_proven_i,
     input mln_rd_rsp_t                     axi_icache_rd_rsp_i,
     input mln_scrub_req_t                  scrub_icache_req_i
 );
@@ -50,6 +51,7 @@ module mln_icache_formal
       .icache_core_rsp_o       (icache_core_rsp),
       .icache_arb_rd_req_o     (icache_arb_rd_req),
       .arb_icache_grant_i      (arb_icache_grant_i),
+      .arb_icache_proven_i     (arb_icache_proven_i),
       .axi_icache_rd_rsp_i     (axi_icache_rd_rsp_i),
       .icache_arb_token_take_o (icache_arb_token_take),
       .scrub_icache_req_i      (scrub_icache_req_i),

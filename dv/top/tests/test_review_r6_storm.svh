@@ -3,8 +3,10 @@
 // ============================================================================
 
 // The four pairs leave the block reset together, so every pair misses at
-// once and requests a demand fill and a prefetch. Every fill of pair 0
-// fails, and pair 0 is reset by software whenever an overdraw fences it.
+// once. A pair makes no prefetch until one of its own fills has ended with
+// every beat OKAY (rule L1), so the burst holds the four demand fills
+// only. Every fill of pair 0 fails, and pair 0 is reset by software
+// whenever an overdraw fences it.
 task automatic test_review_r6_storm();
   localparam int unsigned WINDOW = 6000;
   int unsigned     retired      [NUM_PAIRS];
@@ -16,6 +18,8 @@ task automatic test_review_r6_storm();
   int unsigned     pair0_failed;
   int unsigned     fill_errors;
   int unsigned     fences;
+  longint unsigned proven      [NUM_PAIRS];
+  int unsigned     early_prefetches;
 
   corner_storm_phase(1'b1, WINDOW, retired, start, restarts);
 
@@ -24,9 +28,34 @@ task automatic test_review_r6_storm();
     $display("r6 storm: pair %0d first fill requests at +%0d and +%0d", p,
              corner_first_rise[p][0] - start, corner_first_rise[p][1] - start);
   end
-  $display("r6 storm: eight fill slots within three cycles %0d times, first at +%0d",
-           corner_eight_windows, corner_eight_first - start);
-  if (corner_eight_windows == 0) fail("the eight fill slots never requested within three cycles");
+  $display("r6 storm: eight fill slots within three cycles %0d times", corner_eight_windows);
+
+  // No prefetch of a pair before its first fill that ended with every beat
+  // OKAY; pair 0 never has one
+  foreach (proven[p]) proven[p] = 0;
+  foreach (corner_reads[i]) begin
+    corner_read_t read;
+    read = corner_reads[i];
+    if (!read.issued || read.kind == RD_KIND_DEV || read.error) continue;
+    if (proven[read.pair] == 0 || read.last < proven[read.pair]) proven[read.pair] = read.last;
+  end
+  early_prefetches = 0;
+  foreach (corner_reads[i]) begin
+    corner_read_t read;
+    read = corner_reads[i];
+    if (read.cls != RD_CLASS_PREFETCH || read.request < start - PAIR_RESET_CYCLES) continue;
+    if (proven[read.pair] == 0 || read.request <= proven[read.pair]) begin
+      early_prefetches++;
+      if (early_prefetches <= 4) begin
+        $display("  pair %0d prefetch of %h requested at +%0d, %s", read.pair, read.addr,
+                 read.request - start, proven[read.pair] == 0 ? "pair never proven" :
+                 $sformatf("pair proven at +%0d", proven[read.pair] - start));
+      end
+    end
+  end
+  $display("r6 storm: %0d prefetches requested by pairs not yet proven", early_prefetches);
+  if (early_prefetches != 0) fail("a pair requested a prefetch before one of its fills ended clean");
+  if (proven[0] != 0) fail("a fill of pair 0 ended without an error beat");
 
   // Every victim fill, before and after pair 0's first error response
   demoted = corner_first_error[0];
