@@ -1064,7 +1064,7 @@ after an acknowledge.
 
 When row 255 is acknowledged in cycle a, the golden scan waits until the cache
 can raise no further scrub event. The first golden target is requested in the
-cycle after the first cycle, from a+4 on, in which the cache raises no scrub
+cycle after the first cycle, from a+5 on, in which the cache raises no scrub
 event. The golden file takes one target per cycle while it acknowledges, and
 a target is requested until it is acknowledged.
 
@@ -1083,7 +1083,7 @@ for the cache's last events before the golden scan.
 Build           Sweep time (cycles)          Pipeline depth
 ==============  ===========================  ====================
 Scrubber build  256 x (N + 1)                0
-Full build      256 x (N + 1) + 81 + 4       4
+Full build      256 x (N + 1) + 81 + 5       5
 ==============  ===========================  ====================
 
 These times are upper bounds, reached when every row waits for its forced
@@ -1124,8 +1124,8 @@ Cache and golden findings share event source 4. The scrubber forwards each
 finding in the cycle in which it arrives, without a buffer, and the two kinds
 never arrive in the same cycle. The golden scan starts only after the cache
 has raised every finding of the sweep's rows. The golden file must raise the
-finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+3,
-because the first row of the next sweep can raise its first event in g+4.
+finding of a scrub read acknowledged in cycle g in a cycle from g+1 to g+4,
+because the first row of the next sweep can raise its first event in g+5.
 
 9.3  Pause, clear and reset
 ---------------------------
@@ -1313,9 +1313,11 @@ eight tokens). Everything from 0x200 up is unmapped, as are 0x008, 0x00C and
 0x030 to 0x0FC. A pop of an empty queue has no effect.
 
 ``RECOVERY`` counts the recoveries of the pair. A rollback is counted when the
-pair enters RESTORE, and a restore when the pair leaves RESTORE for RUN, so a
-restore that ends in HELD is not counted. A sweep is counted when the
-scrubber completes a sweep (section 9). Each field saturates at its largest
+pair enters RESTORE from the drain of a mismatch, and a restore when the
+restore of such a rollback ends in RUN, so a restore that ends in HELD is not
+counted. The restore of the reset state after a block or pair reset counts in
+neither field. A sweep is counted when the scrubber completes a sweep
+(section 9). Each field saturates at its largest
 value (255, 255 and 65535). A count made in cycle e is visible in the register
 from cycle e+1. ``PAIR_CTRL.CLR_COUNTERS`` clears the three fields, and a
 rollback, restore or sweep in the cycle in which the clear acts is counted
@@ -1510,12 +1512,14 @@ Model              Level        Contents                                        
                                 two entries, replay slot, AXI reads and writes
                                 with responses, pair controller with fence,
                                 drain and restore, two faults on any message
-``pipeline.m``     cycle        the same core pair running three stores, a       1568    < 0.1 s   no error
+``pipeline.m``     cycle        the same core pair running three stores, a       1695    < 0.5 s   no error
                                 two-record instruction and two device loads,
                                 two-cycle delay lines, compare with latch,
                                 store buffer of two entries with its full
-                                stall, commit queue of two entries, replay
-                                slot, device load issue, two faults
+                                stall, commit queue of two entries, golden
+                                write at the commit queue output, restore of
+                                two golden words to both cores, replay slot,
+                                device load issue, two faults
 =================  ===========  ===============================================  ======  ========  =======
 
 Both models check that no unverified store is written, that each verified
@@ -1563,8 +1567,11 @@ buckets, the scrubber, golden-file ECC errors, the retry window K, interrupts
 reset. The message model uses a retry limit of one, so that a second mismatch
 reaches HELD, and bounds the main core's lead over the shadow core to two
 outputs. The cycle model compares the data and retire channels only, uses
-buffers of two entries instead of eight and four, at most two records per
-instruction, and a restore of two cycles instead of 81.
+buffers of two entries instead of eight and four, and at most two records per
+instruction. Its golden state is the PC and one register (r1, written by
+committed loads), and its restore sends these two words, one per cycle,
+instead of 81. A core in reset keeps its state except for the words it
+receives, and the model checks the state of each core as it leaves reset.
 
 15.3  Findings
 --------------
