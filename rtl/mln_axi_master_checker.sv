@@ -103,11 +103,19 @@ module mln_axi_master_checker
   // Reset
   // ==========================================================================
 
-  // Skip the first edge in reset, because flops behind an asynchronous reset
-  // that saw no falling edge keep their random start values until that edge
+  // Skip the first edge of the run and the first edge in each reset. Flops
+  // behind an asynchronous reset that saw no falling edge, as when the
+  // synchronizer starts low, keep their random start values until that edge.
+  logic clock_seen_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    clock_seen_q <= 1'b1;
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk_i)
-    !rst_ni && $past(!rst_ni) |-> !axi_ar_o.valid && !axi_aw_o.valid && !axi_w_o.valid &&
+    clock_seen_q && !rst_ni && $past(!rst_ni) |->
+                !axi_ar_o.valid && !axi_aw_o.valid && !axi_w_o.valid &&
                 !axi_r_ready_o && !axi_b_ready_o && !axi_arb_ar_free_o &&
                 (axi_pair_wr_ready_o == '0))
   else $error("AXI master active in reset");
