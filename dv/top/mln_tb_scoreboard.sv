@@ -366,14 +366,20 @@ module mln_tb_scoreboard
         // -------------------------------------------------------------------
         if (dcls_core_i[p][ROLE_SHADOW] !== main_two_back[p]) begin
           fail($sformatf(
-               "pair %0d: shadow inputs differ from the main inputs of two cycles before (rst_n %b/%b fetch_rsp %b/%b load_rsp %b/%b)",
+               "pair %0d: shadow inputs differ from the main inputs of two cycles before (rst_n %b/%b fetch_rsp %b/%b load_rsp %b/%b restore %b %0d/%b %0d irq_defer %b/%b)",
                p,
                dcls_core_i[p][ROLE_SHADOW].rst_n,
                main_two_back[p].rst_n,
                dcls_core_i[p][ROLE_SHADOW].fetch_rsp.valid,
                main_two_back[p].fetch_rsp.valid,
                dcls_core_i[p][ROLE_SHADOW].load_rsp.valid,
-               main_two_back[p].load_rsp.valid
+               main_two_back[p].load_rsp.valid,
+               dcls_core_i[p][ROLE_SHADOW].restore.valid,
+               dcls_core_i[p][ROLE_SHADOW].restore.target,
+               main_two_back[p].restore.valid,
+               main_two_back[p].restore.target,
+               dcls_core_i[p][ROLE_SHADOW].irq_defer,
+               main_two_back[p].irq_defer
                ));
         end
 
