@@ -277,6 +277,13 @@ module mln_tb_scoreboard
     end
     if (!measuring[p]) return;
 
+    // A fence before t+4 comes from a software pair reset or an overdraw,
+    // which the mismatch no longer decides, so nothing is measured
+    if (restart[p].fence == 0 && main_in.rst_n !== 1'b1 &&
+        cycle < restart[p].mismatch + FENCE_DELAY) begin
+      measuring[p] = 1'b0;
+      return;
+    end
     if (restart[p].fence == 0 && main_in.rst_n !== 1'b1) begin
       restart[p].fence = cycle;
       if (cycle != restart[p].mismatch + FENCE_DELAY) begin

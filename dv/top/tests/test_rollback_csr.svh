@@ -72,8 +72,10 @@ task automatic test_rollback_csr_restore();
                    FAULTS));
   end
   for (int k = 1; k < EVT_TYPES; k++) begin
-    if (k != int'(EVT_MISMATCH) && counts[k] != 0) begin
-      fail($sformatf("pair %0d: %0d events of type %s", pair, counts[k], mln_event_e'(k)));
+    mln_event_e kind;
+    kind = mln_event_e'(k);
+    if (kind != EVT_MISMATCH && counts[k] != 0) begin
+      fail($sformatf("pair %0d: %0d events of type %s", pair, counts[k], kind.name()));
     end
   end
   expect_recovery(pair, FAULTS, FAULTS);

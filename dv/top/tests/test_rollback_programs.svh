@@ -33,15 +33,25 @@ task automatic check_rollback_events(int unsigned pair, tb_flip_log log);
          log.ops[pair][FLIP_TAG]
          ));
   end
+  // The scrubber of the full build may find a flipped word before a fetch does
+  if (counts[EVT_SCRUB_DATA] > CACHE_WAYS * (log.ops[pair][FLIP_SINGLE] +
+                                             log.ops[pair][FLIP_DOUBLE]) ||
+      counts[EVT_SCRUB_TAG] > CACHE_WAYS * log.ops[pair][FLIP_TAG]) begin
+    fail($sformatf("pair %0d: %0d scrub data and %0d scrub tag events from %0d data and %0d tag flips",
+                   pair, counts[EVT_SCRUB_DATA], counts[EVT_SCRUB_TAG],
+                   log.ops[pair][FLIP_SINGLE] + log.ops[pair][FLIP_DOUBLE], log.ops[pair][FLIP_TAG]));
+  end
   for (int k = int'(EVT_FILL_ERROR); k < EVT_TYPES; k++) begin
-    if (k != int'(EVT_MISMATCH) && counts[k] != 0) begin
-      fail($sformatf("pair %0d: %0d events of type %s", pair, counts[k], mln_event_e'(k)));
+    mln_event_e kind;
+    kind = mln_event_e'(k);
+    if (!(kind inside {EVT_MISMATCH, EVT_SCRUB_DATA, EVT_SCRUB_TAG}) && counts[k] != 0) begin
+      fail($sformatf("pair %0d: %0d events of type %s", pair, counts[k], kind.name()));
     end
   end
 
   pop_records(pair, records, lost);
   total = counts[EVT_MISMATCH] + counts[EVT_DATA_SINGLE] + counts[EVT_DATA_DOUBLE] +
-      counts[EVT_TAG_PARITY];
+      counts[EVT_TAG_PARITY] + counts[EVT_SCRUB_DATA] + counts[EVT_SCRUB_TAG];
   if (records.size() + lost != total) begin
     fail($sformatf(
          "pair %0d: %0d records and %0d lost for %0d events", pair, records.size(), lost, total));
