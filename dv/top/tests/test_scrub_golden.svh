@@ -137,6 +137,7 @@ task automatic test_scrub_golden_single();
   int unsigned                  targets [3];
   longint unsigned              raised;
   scrub_restart_t               restart;
+  tb_record_t                   records [$];
   int unsigned                  expected[EVT_TYPES];
 
   model = new(ROLLBACK_EN);
@@ -157,6 +158,13 @@ task automatic test_scrub_golden_single();
     $display("top_scrub_golden_single: rollback %0d restarted after %0d cycles (target %0d)", k,
              restart.figure, SCRUB_RESTART_MAX);
     if (restart.figure > SCRUB_RESTART_MAX) fail("restart after a rollback over 120 cycles");
+
+    // A second EVT_GOLDEN_SINGLE here would come from the restore, so the
+    // write-back did not land
+    scrub_take_records(pair, 1, records, "rollback after a corrected flip");
+    if (records.size() > 0 && records[0].kind != EVT_MISMATCH) begin
+      fail($sformatf("record %s after the rollback, expected EVT_MISMATCH", records[0].kind.name()));
+    end
     corner_wait_retired(pair, core_retired[pair][ROLE_MAIN] + 200);
   end
 
@@ -184,9 +192,14 @@ task automatic test_scrub_golden_double();
   longint unsigned              raised;
   logic            [      31:0] status;
   tb_record_t                   records [$];
+  tb_record_t                   others  [$];
+  string                        kinds;
+  int unsigned                  lost;
+  int unsigned                  repeats;
   int unsigned                  expected[EVT_TYPES];
 
-  model  = new(ROLLBACK_EN);
+  model   = new(ROLLBACK_EN);
+  repeats = 0;
   pair   = rng.below(NUM_PAIRS);
   target = rng.range(SCRUB_QUIET_FIRST, SCRUB_QUIET_LAST);
   program_h = scrub_golden_program("scrub_golden_double", 12_000, hot);
@@ -221,10 +234,24 @@ task automatic test_scrub_golden_double();
     fail("held pair with its core out of reset or irq_fatal low");
   end
   reg_expect(pair_reg(pair, RECOVERY), 32'h0, 32'hFFFF);
-  scrub_take_records(pair, 2, records, "mismatch with the golden state unusable");
-  if (records.size() == 2 && (records[0].kind != EVT_MISMATCH || records[1].kind != EVT_HELD)) begin
-    fail($sformatf("records %s and %s, expected EVT_MISMATCH and EVT_HELD", records[0].kind.name(),
-                   records[1].kind.name()));
+
+  // Every sweep reads the bad word again and may report it again
+  wait_cycles(16);
+  pop_records(pair, records, lost);
+  kinds = "";
+  foreach (records[i]) begin
+    kinds = {kinds, " ", records[i].kind.name()};
+    if (records[i].kind == EVT_GOLDEN_DOUBLE) begin
+      model.check_golden(pair, records[i], EVT_GOLDEN_DOUBLE, target, "golden double flip again");
+      repeats++;
+    end else begin
+      others.push_back(records[i]);
+    end
+  end
+  $display("top_scrub_golden_double: records after the mismatch:%s", kinds);
+  if (lost != 0 || others.size() != 2 || others[0].kind != EVT_MISMATCH || others[1].kind != EVT_HELD) begin
+    fail($sformatf("records%s (%0d lost) after the mismatch, expected EVT_MISMATCH and EVT_HELD",
+                   kinds, lost));
   end
 
   // A pair reset makes the golden state usable again and reruns the program
@@ -241,7 +268,7 @@ task automatic test_scrub_golden_double();
   wait_programs();
 
   expected = '{default: 0};
-  expected[EVT_GOLDEN_DOUBLE] = 1;
+  expected[EVT_GOLDEN_DOUBLE] = 1 + repeats;
   expected[EVT_MISMATCH] = 1;
   expected[EVT_HELD] = 1;
   corner_expect_counters(pair, expected);

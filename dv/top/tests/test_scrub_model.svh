@@ -10,7 +10,7 @@
 localparam logic [APB_ADDR_W-1:0] RECOVERY               = 12'h1C;
 
 localparam int unsigned           SCRUB_INTERVAL_RESET   = 64;
-localparam int unsigned           SCRUB_GOLDEN_WAIT      = 4;
+localparam int unsigned           SCRUB_GOLDEN_WAIT      = 5;
 localparam int unsigned           SCRUB_MEET_WINDOW      = 8;
 localparam int unsigned           SCRUB_FIND_SLACK       = 8;
 localparam int unsigned           SCRUB_POLL_CYCLES      = 3;

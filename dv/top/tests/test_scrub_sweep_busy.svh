@@ -89,7 +89,9 @@ task automatic scrub_measure_phase(int unsigned pair, tb_scrub_ref model, scrub_
     end
   end
 
-  // Forced reads: at most N hits back to back, but once a sweep
+  // Forced reads: at most N hits back to back, but during the golden scan.
+  // With a fetch in every cycle that is one run a sweep, and the window can
+  // cut a sweep at each end.
   over      = 0;
   worst_run = 0;
   for (int i = 0; i < scrub_long_runs[pair].size(); i++) begin
@@ -100,7 +102,7 @@ task automatic scrub_measure_phase(int unsigned pair, tb_scrub_ref model, scrub_
   end
   $display("top_scrub_sweep_busy: %s, N = %0d: %0d runs over N, longest %0d fetches back to back",
            phase.label, model.interval, scrub_long_runs[pair].size(), worst_run);
-  if (over != 0 || scrub_long_runs[pair].size() > stats.count + 1) begin
+  if (over != 0 || (!phase.fills && scrub_long_runs[pair].size() > stats.count + 2)) begin
     fail($sformatf(
          "%s, N = %0d: %0d runs of more than %0d fetches back to back (%0d over %0d), %0d sweeps",
          phase.label,
