@@ -9,7 +9,8 @@
 localparam int unsigned SCRUB_QUIET_FIRST = int'(RESTORE_F_BASE);
 localparam int unsigned SCRUB_QUIET_LAST  = int'(RESTORE_COUNT) - 1;
 localparam int unsigned SCRUB_SLOT_FIRST  = int'(RESTORE_CSR_BASE);
-localparam int unsigned SCRUB_RACED_REG   = 5;
+localparam int unsigned SCRUB_RACED_FIRST = 5;
+localparam int unsigned SCRUB_RACED_REGS  = 8;
 
 // ============================================================================
 // Restart figure
@@ -23,7 +24,7 @@ typedef struct {
 } scrub_restart_t;
 
 bit              scrub_watch_retire [NUM_PAIRS];
-longint unsigned scrub_raced_commits[NUM_PAIRS][$];
+longint unsigned scrub_raced_commits[NUM_PAIRS][SCRUB_RACED_REGS][$];
 longint unsigned scrub_diverge      [NUM_PAIRS];
 mln_retire_t     scrub_main_retire  [NUM_PAIRS][2];
 
@@ -43,8 +44,9 @@ always @(posedge clk) begin
     scrub_main_retire[p][1] = scrub_main_retire[p][0];
     scrub_main_retire[p][0] = main_retire;
     if (dcls_trace[p].valid === 1'b1 && dcls_trace[p].rd_valid === 1'b1 &&
-        dcls_trace[p].rd_file == REG_FILE_X && dcls_trace[p].rd_index == 5'(SCRUB_RACED_REG)) begin
-      scrub_raced_commits[p].push_back(cycle);
+        dcls_trace[p].rd_file == REG_FILE_X && dcls_trace[p].rd_index >= SCRUB_RACED_FIRST &&
+        dcls_trace[p].rd_index < SCRUB_RACED_FIRST + SCRUB_RACED_REGS) begin
+      scrub_raced_commits[p][dcls_trace[p].rd_index-SCRUB_RACED_FIRST].push_back(cycle);
     end
   end
 end
@@ -342,15 +344,53 @@ function automatic void scrub_write_reg(mln_tb_program program_h, logic [ADDR_W-
   corner_append(program_h, rec);
 endfunction
 
-// The hot loop writes the raced register at every fourth record. A quiet
-// target read in the same golden scan gives the phase of the scan, and the
-// raced word is flipped just ahead of its own read a sweep later, so that
-// the next commit to it falls between the scrubber's read and its
-// write-back. The rollback forced at the finding restores the golden state,
-// which must hold the committed value.
+localparam int unsigned SCRUB_RACE_LOOKAHEAD = 32;
+localparam int          SCRUB_RACE_DELTAS[6] = '{0, 1, 2, 3, 4, 5};
+
+task automatic scrub_wait_until(longint unsigned when);
+  while (cycle < when) @(posedge clk);
+endtask
+
+// The raced registers x5 to x12 are committed in turn at a steady pace,
+// and the scrubber reads their words in consecutive cycles. Picks a register
+// whose next commit on the verified stream comes delta cycles after its read,
+// and a cycle to flip it in well after its commit before that one.
+function automatic bit scrub_race_window(int unsigned pair, longint unsigned first_read,
+                                         int delta, output longint unsigned flip_at,
+                                         output int unsigned target);
+  for (int r = 0; r < SCRUB_RACED_REGS; r++) begin
+    int              count;
+    longint unsigned last;
+    longint unsigned pace;
+    longint unsigned read;
+    count = scrub_raced_commits[pair][r].size();
+    if (count < 2) continue;
+    last = scrub_raced_commits[pair][r][count-1];
+    pace = last - scrub_raced_commits[pair][r][count-2];
+    read = first_read + r;
+    if (pace < 8) continue;
+    for (longint unsigned next = last + pace; next <= read + pace; next += pace) begin
+      if (longint'(next) - longint'(read) == delta && next - pace + 4 > cycle &&
+          next - pace + 4 < read) begin
+        flip_at = next - pace + 4;
+        target  = SCRUB_RACED_FIRST + r;
+        return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+// The hot loop writes x5 to x12 in turn. A quiet target read in the same
+// golden scan gives the phase of the scan, and a raced word is flipped
+// ahead of its read a sweep later, with its next commit a chosen number of
+// cycles after the read. The rollback forced at the finding restores the
+// golden state, which must hold the committed value. A word flipped too
+// close to its commit is overwritten before the read and not found, so the
+// smallest delta that is found puts the commit on the first cycle of the
+// write-back window.
 task automatic test_scrub_golden_race();
   localparam int unsigned TRIALS = 12;
-  localparam int unsigned GAP = 4;
   mln_tb_program                program_h;
   tb_scrub_ref                  model;
   int unsigned                  pair;
@@ -363,8 +403,15 @@ task automatic test_scrub_golden_race();
   bit                           seen;
   int unsigned                  found;
   int unsigned                  rollbacks;
-  int unsigned                  raced;
   int unsigned                  reported;
+  int unsigned                  skipped;
+  longint unsigned              flip_at;
+  int unsigned                  target;
+  int                           delta;
+  bit                           tried   [int];
+  bit                           hit     [int];
+  bit                           threshold;
+  bit                           aligned;
   int unsigned                  lost;
   tb_record_t                   records [$];
   scrub_restart_t               restart;
@@ -378,7 +425,7 @@ task automatic test_scrub_golden_race();
   program_h = corner_program("scrub_golden_race");
   for (int i = 0; i < 30_000; i++) begin
     int unsigned rd;
-    rd = (i % GAP == 0) ? SCRUB_RACED_REG : 10 + i % 20;
+    rd = SCRUB_RACED_FIRST + i % SCRUB_RACED_REGS;
     scrub_write_reg(program_h, hot + ADDR_W'(8 * (i % 8)), rd, corner_hash(64'(i) ^ 64'(rd)));
   end
 
@@ -391,9 +438,9 @@ task automatic test_scrub_golden_race();
 
   found     = 0;
   rollbacks = 0;
-  raced     = 0;
   reported  = 0;
-  scrub_raced_commits[pair].delete();
+  skipped   = 0;
+  for (int r = 0; r < SCRUB_RACED_REGS; r++) scrub_raced_commits[pair][r].delete();
   for (int trial = 0; trial < TRIALS; trial++) begin
     // Phase of the golden scan from two sweeps of the quiet target
     for (int k = 0; k < 2; k++) begin
@@ -409,50 +456,71 @@ task automatic test_scrub_golden_race();
       end
     end
     period    = raised[1] - raised[0];
-    predicted = raised[1] + period - (quiet - SCRUB_RACED_REG);
+    predicted = raised[1] + period - (quiet - SCRUB_RACED_FIRST);
     if (period > model.sweep_time() + SCRUB_FIND_SLACK || predicted < cycle + 16) begin
       fail($sformatf("trial %0d: golden scan period %0d, next read of target %0d at %0d", trial,
-                     period, SCRUB_RACED_REG, predicted));
+                     period, SCRUB_RACED_FIRST, predicted));
       return;
     end
 
-    // Flip shortly ahead of the raced word's read, at a lead that moves
-    // from trial to trial
-    scrub_enter_cycle(predicted - 2 - trial % 8);
-    backdoor_golden_flip(pair, SCRUB_RACED_REG, rng.below(ECC_CODE_W));
+    // The raced register is committed at a steady pace in the hot loop.
+    // The sweep is used only when one of its commits falls in the window of
+    // the read in cycle a (commit port a-1 to a+1), and the flip goes in
+    // just after the commit before that one.
+    // A sweep is 6 cycles longer than a multiple of the commit pace, so the
+    // window comes round within four sweeps
+    delta   = SCRUB_RACE_DELTAS[trial % $size(SCRUB_RACE_DELTAS)];
+    aligned = 1'b0;
+    for (int sweep = 0; sweep < 6 && !aligned; sweep++) begin
+      scrub_wait_until(predicted - 2 * SCRUB_RACE_LOOKAHEAD);
+      aligned = scrub_race_window(pair, predicted - 2, delta, flip_at, target);
+      if (!aligned) predicted += period;
+    end
+    if (!aligned) begin
+      skipped++;
+      continue;
+    end
+    scrub_enter_cycle(flip_at);
+    backdoor_golden_flip(pair, target, rng.below(ECC_CODE_W));
+    tried[delta] = 1'b1;
     scrub_wait_event(pair, 40, found_at, seen);
     if (!seen) continue;
+    hit[delta] = 1'b1;
 
     // Stop the commits at once and restore what was committed. A dropped
     // write-back leaves the flip for the restore, which reports it again.
     found++;
     scrub_rollback(pair, restart, 1);
     rollbacks++;
-    for (int i = 0; i < scrub_raced_commits[pair].size(); i++) begin
-      if (scrub_raced_commits[pair][i] + 3 >= found_at && scrub_raced_commits[pair][i] <= found_at - 1) begin
-        raced++;
-        break;
-      end
-    end
     wait_cycles(16);
     pop_records(pair, records, lost);
     if (records.size() < 2 || records.size() > 3 || lost != 0) begin
       fail($sformatf("raced word: %0d records and %0d lost, expected 2 or 3", records.size(), lost));
     end else begin
-      model.check_golden(pair, records[0], EVT_GOLDEN_SINGLE, SCRUB_RACED_REG, "raced word");
+      model.check_golden(pair, records[0], EVT_GOLDEN_SINGLE, target, "raced word");
       if (records[1].kind != EVT_MISMATCH) fail("second record is not the mismatch");
       if (records.size() == 3) begin
-        model.check_golden(pair, records[2], EVT_GOLDEN_SINGLE, SCRUB_RACED_REG, "raced word in the restore");
+        model.check_golden(pair, records[2], EVT_GOLDEN_SINGLE, target, "raced word in the restore");
         reported++;
       end
     end
-    $display("top_scrub_golden_race: trial %0d found the raced word %0d cycles after the prediction",
-             trial, found_at - predicted);
+    $display("top_scrub_golden_race: trial %0d found target %0d with its next commit %0d cycles after the read",
+             trial, target, delta);
     corner_wait_retired(pair, core_retired[pair][ROLE_MAIN] + 100);
   end
-  $display("top_scrub_golden_race: %0d of %0d trials found the raced word, %0d with a commit to it in the write-back window, %0d reported again by the restore",
-           found, TRIALS, raced, reported);
-  if (found == 0) fail("the raced word was never found ahead of a commit");
+  threshold = 1'b0;
+  foreach (SCRUB_RACE_DELTAS[k]) begin
+    int delta_k;
+    delta_k = SCRUB_RACE_DELTAS[k];
+    $display("top_scrub_golden_race: next commit %0d cycles after the read: %s", delta_k,
+             !tried.exists(delta_k) ? "not aligned" : hit.exists(delta_k) ? "found" : "overwritten");
+    if (hit.exists(delta_k) && tried.exists(delta_k - 1) && !hit.exists(delta_k - 1)) begin
+      threshold = 1'b1;
+    end
+  end
+  $display("top_scrub_golden_race: %0d of %0d trials aligned and found the raced word, %0d reported again by the restore",
+           found, TRIALS - skipped, reported);
+  if (!threshold) fail("no found delta next to an overwritten one, so the race was not shown");
 
   wait_programs();
 
