@@ -277,6 +277,13 @@ module mln_tb_scoreboard
     end
     if (!measuring[p]) return;
 
+    // A fence before t+4 comes from a software pair reset or an overdraw,
+    // which the mismatch no longer decides, so nothing is measured
+    if (restart[p].fence == 0 && main_in.rst_n !== 1'b1 &&
+        cycle < restart[p].mismatch + FENCE_DELAY) begin
+      measuring[p] = 1'b0;
+      return;
+    end
     if (restart[p].fence == 0 && main_in.rst_n !== 1'b1) begin
       restart[p].fence = cycle;
       if (cycle != restart[p].mismatch + FENCE_DELAY) begin
@@ -366,14 +373,20 @@ module mln_tb_scoreboard
         // -------------------------------------------------------------------
         if (dcls_core_i[p][ROLE_SHADOW] !== main_two_back[p]) begin
           fail($sformatf(
-               "pair %0d: shadow inputs differ from the main inputs of two cycles before (rst_n %b/%b fetch_rsp %b/%b load_rsp %b/%b)",
+               "pair %0d: shadow inputs differ from the main inputs of two cycles before (rst_n %b/%b fetch_rsp %b/%b load_rsp %b/%b restore %b %0d/%b %0d irq_defer %b/%b)",
                p,
                dcls_core_i[p][ROLE_SHADOW].rst_n,
                main_two_back[p].rst_n,
                dcls_core_i[p][ROLE_SHADOW].fetch_rsp.valid,
                main_two_back[p].fetch_rsp.valid,
                dcls_core_i[p][ROLE_SHADOW].load_rsp.valid,
-               main_two_back[p].load_rsp.valid
+               main_two_back[p].load_rsp.valid,
+               dcls_core_i[p][ROLE_SHADOW].restore.valid,
+               dcls_core_i[p][ROLE_SHADOW].restore.target,
+               main_two_back[p].restore.valid,
+               main_two_back[p].restore.target,
+               dcls_core_i[p][ROLE_SHADOW].irq_defer,
+               main_two_back[p].irq_defer
                ));
         end
 
