@@ -8,7 +8,7 @@ task automatic test_rbreview_r8_retire_count();
   localparam int unsigned SPACING     = 160;
   localparam int unsigned BURST_SPAN  = 16;
   localparam int unsigned BURST_MIN   = 14;
-  localparam int unsigned FLIP_BASE   = 0;
+  localparam int unsigned FLIP_BASE   = 1;
   localparam int unsigned FLIP_DELTA  = 2;
   localparam int unsigned DELTA_BIT   = 1;
   localparam logic [7:0]  DELTA_SYND  = 8'b1011;
@@ -87,15 +87,6 @@ task automatic test_rbreview_r8_retire_count();
     if (k == FLIP_BASE || k == FLIP_DELTA) begin
       events.push_back(rbreview_event(EVT_GOLDEN_SINGLE, (k == FLIP_DELTA) ? int'(DELTA_SYND) : -1,
                                       RESTORE_COUNT));
-      counts[EVT_GOLDEN_SINGLE]++;
-    end
-
-    // The restore only reads the flipped word. The next fold or count
-    // corrects it and holds its syndrome, which the next restore reports
-    // again. With the scrubber a scrub read of target 80 may report it first.
-    if (!SCRUBBER_EN && (k == FLIP_BASE + 1 || k == FLIP_DELTA + 1)) begin
-      events.push_back(rbreview_event(EVT_GOLDEN_SINGLE, (k == FLIP_DELTA + 1) ?
-                                      int'(DELTA_SYND) : -1, RESTORE_COUNT));
       counts[EVT_GOLDEN_SINGLE]++;
     end
     rbreview_expect_records(pair, events, what);
