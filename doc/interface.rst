@@ -861,7 +861,9 @@ low, no initialisation runs and no initialisation pulse is present. The golden
 file takes one request per cycle and raises at most one event per cycle. A
 word with a single-bit error raises ``EVT_GOLDEN_SINGLE`` and is written back
 corrected. A double-bit error raises ``EVT_GOLDEN_DOUBLE`` and sets the
-unusable flag until the next initialisation. The event carries the syndrome
+unusable flag until the next initialisation. While the flag is set, double
+errors raise no further event, because the word keeps its error and every
+sweep finds it again. The event carries the syndrome
 and the target in its set field, with all other fields zero.
 
 The write-back of a word is cancelled when a committed record writes that word

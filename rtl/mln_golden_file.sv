@@ -458,6 +458,8 @@ module mln_golden_file
   // ==========================================================================
 
   logic                        scrub_found;
+  logic                        double_known;
+  logic                        unusable_q;
   logic                        event_valid_q;
   logic                        event_double_q;
   logic [     ECC_CHECK_W-1:0] event_syndrome_q;
@@ -466,7 +468,10 @@ module mln_golden_file
   logic [      ECC_DATA_W-1:0] scrub_wb_data_q;
   logic                        scrub_fix_allowed;
 
-  assign scrub_found = scrub_word && (word_single || word_double) && !init_start;
+  // A double error stays in its word, so each sweep would find it again. Only
+  // the one that makes the state unusable raises an event.
+  assign double_known = unusable_q || (event_valid_q && event_double_q);
+  assign scrub_found  = scrub_word && (word_single || (word_double && !double_known)) && !init_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,8 +525,6 @@ module mln_golden_file
   // ==========================================================================
   // Unusable flag
   // ==========================================================================
-
-  logic unusable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

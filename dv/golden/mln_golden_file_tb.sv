@@ -887,6 +887,11 @@ module mln_golden_file_tb;
       scrub(target, ack_cycle);
       expect_finding(target, ack_cycle, expected_syndrome(target), 1'b1);
       if (unusable !== 1'b1) fail("double error left the state usable");
+
+      // Found again by the next sweep, it raises no second event
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, '0, 1'b1);
+      if (unusable !== 1'b1) fail("unusable flag dropped");
       restore_check(0);
       pulse_init();
       if (unusable !== 1'b0) fail("initialisation left the state unusable");
