@@ -217,9 +217,10 @@ module mln_golden_file
   // state of the last committed instruction
   assign stream_quiet = !commit_valid_q && !count_busy && !read_valid_q && !scrub_wb_valid_q
                       && !init_active_q;
-  assign stream_start = ctrl_golden_restore_i && !stream_active_q && !stream_done_q
-                      && stream_quiet && !init_start;
-  assign stream_issue = ctrl_golden_restore_i && (stream_active_q || stream_start) && !init_start;
+  // An initialisation pulse clears the stream state and the read stage, so it
+  // need not hold back the issue itself
+  assign stream_start = ctrl_golden_restore_i && !stream_active_q && !stream_done_q && stream_quiet;
+  assign stream_issue = ctrl_golden_restore_i && (stream_active_q || stream_start);
   assign stream_issue_target = stream_active_q ? stream_target_q : RESTORE_PC;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,11 +262,15 @@ module mln_golden_file
   logic [      ECC_CODE_W-1:0] csr_code_q [CSR_SLOTS];
 
   assign read_issue        = stream_issue || scrub_ack;
-  assign read_issue_target = stream_issue ? stream_issue_target : scrub_golden_req_i.target;
+  // The level selects the target because the scrubber is never served while
+  // it is high
+  assign read_issue_target = ctrl_golden_restore_i ? stream_issue_target : scrub_golden_req_i.target;
 
   logic                        read_scrub_q;
   logic                        read_cancel_q;
   logic [RESTORE_TARGET_W-1:0] read_target_q;
+  logic                        read_rf_q;
+  logic                        read_count_q;
   logic [      ECC_CODE_W-1:0] read_flop_word_q;
 
   // A stream word issued while the word before it shows a double error is
@@ -278,14 +283,16 @@ module mln_golden_file
     end
   end
 
+  // The read stage loads in every cycle, which keeps the pair control off the
+  // enables of its wide registers. Only a cycle with read_valid_q uses it.
   always_ff @(posedge clk_i) begin
-    if (read_issue) begin
-      read_scrub_q     <= scrub_ack;
-      read_cancel_q    <= scrub_ack && commit_hits(commit_writes, read_issue_target);
-      read_target_q    <= read_issue_target;
-      read_flop_word_q <= (read_issue_target == RESTORE_PC) ? pc_code_q
-                                                            : csr_code_q[read_issue_target[CSR_SLOT_W-1:0]];
-    end
+    read_scrub_q     <= scrub_ack;
+    read_cancel_q    <= scrub_ack && commit_hits(commit_writes, read_issue_target);
+    read_target_q    <= read_issue_target;
+    read_rf_q        <= is_rf_target(read_issue_target);
+    read_count_q     <= is_count_target(read_issue_target);
+    read_flop_word_q <= (read_issue_target == RESTORE_PC) ? pc_code_q
+                                                          : csr_code_q[read_issue_target[CSR_SLOT_W-1:0]];
   end
 
   // ==========================================================================
@@ -337,7 +344,7 @@ module mln_golden_file
   logic                   check_single;
   logic                   check_double;
 
-  assign check_code = is_rf_target(read_target_q) ? rf_rdata : read_flop_word_q;
+  assign check_code = read_rf_q ? rf_rdata : read_flop_word_q;
 
   mln_secded_dec u_check_dec (
     .code_i        (check_code),
@@ -350,7 +357,6 @@ module mln_golden_file
   // The stream takes the full count, the scrubber checks base and delta
   logic                   stream_word;
   logic                   scrub_word;
-  logic                   read_count;
   logic [ ECC_DATA_W-1:0] word_data;
   logic [ECC_CHECK_W-1:0] word_syndrome;
   logic                   word_single;
@@ -358,18 +364,17 @@ module mln_golden_file
 
   assign stream_word = read_valid_q && !read_scrub_q;
   assign scrub_word  = read_valid_q && read_scrub_q;
-  assign read_count  = is_count_target(read_target_q);
 
   always_comb begin
     word_data     = check_data;
     word_syndrome = check_syndrome;
     word_single   = check_single;
     word_double   = check_double;
-    if (read_count && read_scrub_q) begin
+    if (read_count_q && read_scrub_q) begin
       word_syndrome = count_check_syndrome;
       word_single   = count_check_single;
       word_double   = count_check_double;
-    end else if (read_count) begin
+    end else if (read_count_q) begin
       word_data     = count_sum;
       word_syndrome = count_sum_syndrome;
       word_single   = count_sum_single;
@@ -380,7 +385,7 @@ module mln_golden_file
   assign stream_stop = stream_word && word_double && ctrl_golden_restore_i;
 
   // A count error corrected by a fold or a count is reported by one read
-  assign count_reported = read_count && (scrub_word || (stream_word && ctrl_golden_restore_i))
+  assign count_reported = read_count_q && (scrub_word || (stream_word && ctrl_golden_restore_i))
                         && !init_start;
 
   // ==========================================================================
@@ -412,27 +417,23 @@ module mln_golden_file
       error_valid_q   <= 1'b0;
     end else begin
       restore_valid_q <= restore_send;
-      restore_last_q  <= restore_send && read_count;
+      restore_last_q  <= restore_send && read_count_q;
       error_valid_q   <= error_send;
     end
   end
 
+  // The words load for every stream word, and only the valid flags depend on
+  // the check, which keeps the decoder off the enables
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_target_q <= '0;
       restore_value_q  <= '0;
-    end else if (restore_send) begin
-      restore_target_q <= read_target_q;
-      restore_value_q  <= word_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       error_double_q   <= 1'b0;
       error_target_q   <= '0;
       error_syndrome_q <= '0;
-    end else if (error_send) begin
+    end else if (stream_word) begin
+      restore_target_q <= read_target_q;
+      restore_value_q  <= word_data;
       error_double_q   <= word_double;
       error_target_q   <= read_target_q;
       error_syndrome_q <= word_syndrome;
@@ -466,7 +467,11 @@ module mln_golden_file
 
   logic                        scrub_wb_cancel_q;
   logic [      ECC_DATA_W-1:0] scrub_wb_data_q;
-  logic                        scrub_fix_allowed;
+  logic                        scrub_rf_q;
+  logic                        scrub_pc_q;
+  logic                        scrub_count_q;
+  logic [       CSR_SLOTS-1:0] scrub_csr_q;
+  logic                        scrub_fix;
 
   // A double error stays in its word, so each sweep would find it again. Only
   // the one that makes the state unusable raises an event.
@@ -483,22 +488,31 @@ module mln_golden_file
     end
   end
 
+  // As for the stream, only the valid flags depend on the check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_double_q   <= 1'b0;
       event_syndrome_q <= '0;
       scrub_target_q   <= '0;
-    end else if (scrub_found) begin
+    end else if (scrub_word) begin
       event_double_q   <= word_double;
       event_syndrome_q <= word_syndrome;
       scrub_target_q   <= read_target_q;
     end
   end
 
+  // The word kind is decoded here, so the write-back enables of the flop
+  // words come straight from flops
   always_ff @(posedge clk_i) begin
-    if (scrub_found) begin
+    if (scrub_word) begin
       scrub_wb_cancel_q <= read_cancel_q || commit_hits(commit_writes, read_target_q);
       scrub_wb_data_q   <= word_data;
+      scrub_rf_q        <= read_rf_q;
+      scrub_pc_q        <= read_target_q == RESTORE_PC;
+      scrub_count_q     <= read_count_q;
+      for (int unsigned slot = 0; slot < CSR_SLOTS; slot++) begin
+        scrub_csr_q[slot] <= read_target_q == (RESTORE_CSR_BASE | RESTORE_TARGET_W'(slot));
+      end
     end
   end
 
@@ -510,12 +524,11 @@ module mln_golden_file
     golden_scrub_event_o.set      = scrub_target_q;
   end
 
-  // Commits keep the register file port, and a write-back that meets one there
-  // is dropped
-  assign scrub_fix_allowed = scrub_wb_valid_q && !scrub_wb_cancel_q && !commit_hits(commit_writes, scrub_target_q)
-                           && !init_active_q;
-  assign rf_fix    = scrub_fix_allowed && is_rf_target(scrub_target_q) && !rd_write;
-  assign count_fix = scrub_fix_allowed && is_count_target(scrub_target_q);
+  // A commit in the write-back cycle wins its own word. It also keeps the
+  // register file port, and a register write-back that meets one is dropped.
+  assign scrub_fix = scrub_wb_valid_q && !scrub_wb_cancel_q && !init_active_q;
+  assign rf_fix    = scrub_fix && scrub_rf_q && !rd_write;
+  assign count_fix = scrub_fix && scrub_count_q && !count_written;
 
   mln_secded_enc u_fix_enc (
     .data_i(scrub_wb_data_q),
@@ -542,10 +555,6 @@ module mln_golden_file
   // PC and CSR words
   // ==========================================================================
 
-  logic pc_fix;
-
-  assign pc_fix = scrub_fix_allowed && scrub_target_q == RESTORE_PC;
-
   // Plain always blocks hold the flop words because the backdoor tasks write
   // them too, and always_ff allows no second writer.
   always @(posedge clk_i) begin
@@ -553,7 +562,7 @@ module mln_golden_file
       pc_code_q <= pc_code;
     end else if (pc_write) begin
       pc_code_q <= pc_code;
-    end else if (pc_fix) begin
+    end else if (scrub_fix && scrub_pc_q) begin
       pc_code_q <= fix_code;
     end
   end
@@ -566,7 +575,7 @@ module mln_golden_file
         csr_code_q[slot] <= '0;
       end else if (csr_write && csr_target == TARGET) begin
         csr_code_q[slot] <= csr_code;
-      end else if (scrub_fix_allowed && scrub_target_q == TARGET) begin
+      end else if (scrub_fix && scrub_csr_q[slot]) begin
         csr_code_q[slot] <= fix_code;
       end
     end
