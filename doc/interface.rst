@@ -831,10 +831,11 @@ Data bit  Column
 Every odd-weight syndrome of the delta is a single error, and a nonzero
 even-weight syndrome is a double error. A count rewrites the delta and a fold
 rewrites the base, and a single-bit error in the rewritten word is corrected
-there. Its syndrome is held and reported once, by the next restore word or
-scrub read of target 80, as a single error. A double error is written back
-with check bits 0 and 1 inverted, so the word still decodes as a double
-error. For target 80 the error report and the scrub event carry the base
+there. Unless a restore word or scrub read of target 80 has already reported
+that error, its syndrome is held and reported once, as a single error, by the
+next such read. One upset is therefore reported once. A double error is
+written back with check bits 0 and 1 inverted, so the word still decodes as a
+double error. For target 80 the error report and the scrub event carry the base
 syndrome, else the delta syndrome in bits [3:0], else a held syndrome. A
 double error in either word makes target 80 uncorrectable.
 
@@ -861,9 +862,9 @@ low, no initialisation runs and no initialisation pulse is present. The golden
 file takes one request per cycle and raises at most one event per cycle. A
 word with a single-bit error raises ``EVT_GOLDEN_SINGLE`` and is written back
 corrected. A double-bit error raises ``EVT_GOLDEN_DOUBLE`` and sets the
-unusable flag until the next initialisation. While the flag is set, double
-errors raise no further event, because the word keeps its error and every
-sweep finds it again. The event carries the syndrome
+unusable flag until the next initialisation. The word keeps its error, so
+every later scrub read of it raises ``EVT_GOLDEN_DOUBLE`` again, once per
+sweep. The event carries the syndrome
 and the target in its set field, with all other fields zero.
 
 The write-back of a word is cancelled when a committed record writes that word
@@ -1116,7 +1117,8 @@ invalidates them together and raises their events one per cycle. A read is
 acknowledged only while the cache can hold the findings of every read still
 in flight, four at most, so no finding is lost. A golden state marked
 unusable stays so until a block or pair reset, and the next mismatch ends in
-HELD.
+HELD. A golden word with a double-bit error is reported again by every sweep
+until that reset (section 6.6.4).
 
 Cache and golden findings share event source 4. The scrubber forwards each
 finding in the cycle in which it arrives, without a buffer, and the two kinds

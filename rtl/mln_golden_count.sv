@@ -242,6 +242,10 @@ module mln_golden_count
   // Delta write
   // ==========================================================================
 
+  logic delta_fix;
+
+  assign delta_fix = file_count_fix_i && read_delta_single_q;
+
   // A fold takes the whole delta, and the delta restarts at this cycle's
   // increment. The delta then stays below the threshold until the fold ends.
   always @(posedge clk_i) begin
@@ -251,7 +255,7 @@ module mln_golden_count
       delta_code_q <= delta_encode(DELTA_W'(file_count_increment_i));
     end else if (file_count_increment_i) begin
       delta_code_q <= delta_encode(delta_value + 1'b1) ^ (delta_double ? DELTA_POISON : '0);
-    end else if (file_count_fix_i && read_delta_single_q) begin
+    end else if (delta_fix) begin
       delta_code_q <= delta_encode(read_delta_q);
     end
   end
@@ -263,9 +267,12 @@ module mln_golden_count
   // A count or a fold corrects a single error in the word it rewrites. Its
   // syndrome is held until the next read of target 80 reports it, so that
   // the correction is reported once. The base is judged at the write, which
-  // also catches a bit that flipped while the fold was under way.
+  // also catches a bit that flipped while the fold was under way. An error
+  // that a read has already reported in its word is not held again.
   logic                   base_corrected;
   logic                   delta_corrected;
+  logic                   base_reported_q;
+  logic                   delta_reported_q;
   logic                   pending_q;
   logic [ECC_CHECK_W-1:0] pending_syndrome_q;
 
@@ -274,15 +281,36 @@ module mln_golden_count
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      base_reported_q  <= 1'b0;
+      delta_reported_q <= 1'b0;
+    end else if (file_count_init_i) begin
+      base_reported_q  <= 1'b0;
+      delta_reported_q <= 1'b0;
+    end else begin
+      if (base_corrected || base_fix) begin
+        base_reported_q <= 1'b0;
+      end else if (file_count_reported_i && base_single) begin
+        base_reported_q <= 1'b1;
+      end
+      if (delta_corrected || delta_fix) begin
+        delta_reported_q <= 1'b0;
+      end else if (file_count_reported_i && delta_single) begin
+        delta_reported_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       pending_q          <= 1'b0;
       pending_syndrome_q <= '0;
     end else if (file_count_init_i) begin
       pending_q          <= 1'b0;
       pending_syndrome_q <= '0;
-    end else if (base_corrected) begin
+    end else if (base_corrected && !base_reported_q) begin
       pending_q          <= 1'b1;
       pending_syndrome_q <= base_syndrome;
-    end else if (delta_corrected) begin
+    end else if (delta_corrected && !delta_reported_q) begin
       pending_q          <= 1'b1;
       pending_syndrome_q <= ECC_CHECK_W'(delta_syndrome);
     end else if (file_count_reported_i) begin

@@ -459,7 +459,6 @@ module mln_golden_file
   // ==========================================================================
 
   logic                        scrub_found;
-  logic                        double_known;
   logic                        unusable_q;
   logic                        event_valid_q;
   logic                        event_double_q;
@@ -473,10 +472,7 @@ module mln_golden_file
   logic [       CSR_SLOTS-1:0] scrub_csr_q;
   logic                        scrub_fix;
 
-  // A double error stays in its word, so each sweep would find it again. Only
-  // the one that makes the state unusable raises an event.
-  assign double_known = unusable_q || (event_valid_q && event_double_q);
-  assign scrub_found  = scrub_word && (word_single || (word_double && !double_known)) && !init_start;
+  assign scrub_found = scrub_word && (word_single || word_double) && !init_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -86,6 +86,8 @@ module mln_golden_file_tb;
   int unsigned            ref_delta_flips;
   int unsigned            ref_count_since_fold;
   logic [ECC_CHECK_W-1:0] ref_pending_syndrome;
+  bit                     ref_base_reported;
+  bit                     ref_delta_reported;
 
   int unsigned errors = 0;
 
@@ -105,11 +107,17 @@ module mln_golden_file_tb;
     ref_delta_flips      = 0;
     ref_count_since_fold = 0;
     ref_pending_syndrome = '0;
+    ref_base_reported    = 1'b0;
+    ref_delta_reported   = 1'b0;
   endfunction
 
-  // A read of target 80 reports a correction made by a count or a fold once
+  // A read of target 80 reports a correction made by a count or a fold once,
+  // and marks the single errors it reported so that their later correction
+  // is not reported again
   function automatic void ref_count_read();
     ref_pending_syndrome = '0;
+    if (ref_flips[COUNT_TARGET] == 1) ref_base_reported = 1'b1;
+    if (ref_delta_flips == 1) ref_delta_reported = 1'b1;
   endfunction
 
   function automatic void ref_count_clean();
@@ -117,6 +125,8 @@ module mln_golden_file_tb;
     ref_delta_syndrome   = '0;
     ref_delta_flips      = 0;
     ref_pending_syndrome = '0;
+    ref_base_reported    = 1'b0;
+    ref_delta_reported   = 1'b0;
   endfunction
 
   function automatic void ref_clear_flips(input int target);
@@ -145,9 +155,10 @@ module mln_golden_file_tb;
       ref_clear_flips(0);
       ref_word[COUNT_TARGET]++;
       if (ref_delta_flips == 1) begin
-        ref_pending_syndrome = ECC_CHECK_W'(ref_delta_syndrome);
-        ref_delta_syndrome   = '0;
-        ref_delta_flips      = 0;
+        if (!ref_delta_reported) ref_pending_syndrome = ECC_CHECK_W'(ref_delta_syndrome);
+        ref_delta_reported = 1'b0;
+        ref_delta_syndrome = '0;
+        ref_delta_flips    = 0;
       end else if (ref_delta_flips >= 2) begin
         ref_delta_syndrome = 4'b0011;
       end
@@ -155,7 +166,8 @@ module mln_golden_file_tb;
       if (ref_count_since_fold == 4) begin
         ref_count_since_fold = 0;
         if (ref_flips[COUNT_TARGET] == 1) begin
-          ref_pending_syndrome = ref_syndrome[COUNT_TARGET];
+          if (!ref_base_reported) ref_pending_syndrome = ref_syndrome[COUNT_TARGET];
+          ref_base_reported = 1'b0;
           ref_clear_flips(COUNT_TARGET);
         end else if (ref_flips[COUNT_TARGET] >= 2 || ref_delta_flips >= 2) begin
           ref_syndrome[COUNT_TARGET] = 8'h03;
@@ -888,9 +900,9 @@ module mln_golden_file_tb;
       expect_finding(target, ack_cycle, expected_syndrome(target), 1'b1);
       if (unusable !== 1'b1) fail("double error left the state usable");
 
-      // Found again by the next sweep, it raises no second event
+      // The word keeps its error, so every scrub read reports it again
       scrub(target, ack_cycle);
-      expect_finding(target, ack_cycle, '0, 1'b1);
+      expect_finding(target, ack_cycle, expected_syndrome(target), 1'b1);
       if (unusable !== 1'b1) fail("unusable flag dropped");
       restore_check(0);
       pulse_init();
