@@ -18,6 +18,7 @@ module mln_pair_checker
   input mln_rd_req_t   [ RD_SRC_N-1:0] pair_arb_rd_req_o,
   input logic                          ctrl_run,
   input logic                          ctrl_restore,
+  input logic                          ctrl_fence,
   input logic                          cmp_mismatch,
   input logic                          cmp_block,
   input mln_retire_t                   cmp_retire,
@@ -71,13 +72,13 @@ module mln_pair_checker
   else $error("main core port active while the pair is in reset");
 
   // Restore words reach the core only in RESTORE, and the final one is
-  // followed by the release
+  // followed by the release unless a software pair reset cuts it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     main_in.restore.valid |-> ROLLBACK_EN && ctrl_restore && !main_in.rst_n)
   else $error("restore word outside RESTORE");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    main_in.restore.valid && main_in.restore.last |=> main_in.rst_n)
+    main_in.restore.valid && main_in.restore.last |=> main_in.rst_n || ctrl_fence)
   else $error("main core not released in the cycle after the final restore word");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -133,7 +133,8 @@ module mln_pair_ctrl
       end
 
       PAIR_RUN: begin
-        if (regs_ctrl_i.reset_req || arb_ctrl_overdraw_i || cmp_ctrl_mismatch_i || replay_fault) begin
+        if (regs_ctrl_i.reset_req || arb_ctrl_overdraw_i || cmp_ctrl_mismatch_i
+            || replay_fault) begin
           state_d     = PAIR_DRAIN;
           fence_d     = 1'b1;
           to_fenced_d = arb_ctrl_overdraw_i && !regs_ctrl_i.reset_req;
@@ -247,7 +248,8 @@ module mln_pair_ctrl
   logic        window_done;
   logic        restore_done;
 
-  assign window_done  = (regs_ctrl_retry_window_i != '0) && (window_count_q >= regs_ctrl_retry_window_i);
+  assign window_done  = (regs_ctrl_retry_window_i != '0)
+      && (window_count_q >= regs_ctrl_retry_window_i);
   assign restore_done = (state_q == PAIR_RESTORE) && (state_d == PAIR_RUN) && rollback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -19,6 +19,7 @@ module mln_pair_binds;
     .pair_arb_rd_req_o(pair_arb_rd_req_o),
     .ctrl_run         (ctrl_run),
     .ctrl_restore     (ctrl_restore),
+    .ctrl_fence       (ctrl_fence),
     .cmp_mismatch     (cmp_mismatch),
     .cmp_block        (cmp_block),
     .cmp_retire       (cmp_retire),
