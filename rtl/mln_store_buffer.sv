@@ -380,20 +380,30 @@ module mln_store_buffer
     end
   end
 
+  // With rollback the payload is taken in every cycle in which the load asks
+  // for its read, and only the valid flag waits for the grant, which arrives
+  // late in the cycle. The slot is free then and the load's fields are
+  // stable, so it holds the same values at the grant.
+  logic replay_capture;
+
+  assign replay_capture = ROLLBACK_EN ? load_valid : load_issue;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q <= '0;
     end else if (ctrl_sb_clear_i) begin
       replay_q <= '0;
     end else begin
-      if (load_issue) begin
-        replay_q.valid    <= 1'b1;
+      if (replay_capture) begin
         replay_q.pc_known <= last_pc_known_q;
         replay_q.pc       <= last_next_pc_q;
         replay_q.size     <= issue_entry.size;
         replay_q.addr     <= issue_entry.addr;
         replay_q.error    <= 1'b0;
         replay_q.data     <= '0;
+      end
+      if (load_issue) begin
+        replay_q.valid <= 1'b1;
       end else if (replay_free || replay_diverge) begin
         replay_q.valid <= 1'b0;
       end
@@ -405,7 +415,8 @@ module mln_store_buffer
   end
 
   // Each restore arms a held slot again, also one that already answered
-  // before the latest mismatch
+  // before the latest mismatch. A load issues only into a free slot, which
+  // is never armed, so the issue needs no term here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_restart_q  <= 1'b0;
@@ -413,7 +424,7 @@ module mln_store_buffer
     end else if (!ROLLBACK_EN || ctrl_sb_clear_i) begin
       replay_restart_q  <= 1'b0;
       replay_answered_q <= 1'b0;
-    end else if (load_issue || replay_free || replay_diverge) begin
+    end else if (replay_free || replay_diverge) begin
       replay_restart_q  <= 1'b0;
       replay_answered_q <= 1'b0;
     end else if (ctrl_sb_restore_i && replay_q.valid) begin
