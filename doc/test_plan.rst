@@ -104,6 +104,13 @@ Test                                Checks                                      
                                     it, EXOKAY load answers, also from a random initial state
 ``pair_ctrl``                       state sequence and timing against a model of the pair      exists
                                     controller
+``pair_store_buffer_rollback``,     rollback build: restarted loads answered from the replay   exists
+``pair_store_buffer_rollback_2``    slot with data and error flag, diverging loads, commits
+                                    at the slot's PC before the answer, ``irq_defer``
+``pair_ctrl_rollback``,             rollback build against a golden file stub: restore of the  exists
+``pair_ctrl_rollback_2``            reset state, rollback timing, retry limit and window
+                                    (K = 0 included), golden single and double errors, event
+                                    order, HELD, software reset in RESTORE, status pulses
 ``pair_mismatch_timing``            the cycles of section 6.3 of the specification with        exists
                                     nothing to drain
 ``pair_r1_clean_store``             review row R1, a clean store in the cycle after a          exists
@@ -285,6 +292,11 @@ Run                     Checks                                                  
                         and holds its cores in reset, shadow inputs equal the main
                         inputs two cycles late, no drain ends with a token take in
                         flight, the pair clear comes only with RESET
+``store_buffer_``       the rules of ``store_buffer.sby`` in the rollback build,    induction, 4   exists
+``rollback.sby``        and no device read while the replay slot holds a load or
+                        answers one
+``pair_fence_``         the rules of ``pair_fence.sby`` in the rollback build,      induction, 24  exists
+``rollback.sby``        with the golden file's outputs left free
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
