@@ -212,6 +212,11 @@ module mln_icache_scrub
   logic                [FIND_CNT_W-1:0] count_next;
   logic                [FIND_CNT_W-1:0] count_kept;
   logic                                 queued;
+  logic                                 queued_q;
+  logic                [  FIND_DEPTH:0] tail_q;
+  logic                [  FIND_DEPTH:0] tail_next;
+  logic                                 pop;
+  logic                [FIND_DEPTH-1:0] write_entry;
   mln_icache_finding_t                  head;
   logic                                 head_valid;
   logic                [     WAY_W-1:0] head_way;
@@ -219,13 +224,20 @@ module mln_icache_scrub
   logic                                 head_done;
   logic                                 push;
 
-  assign queued     = (count_q != '0);
+  // The occupancy is also kept as a flag and a one-hot tail, so the write
+  // select of the wide queue entries needs no compare or decode of the count
+  assign queued     = queued_q;
   assign head       = queued ? queue_q[0] : f4_finding_q;
   assign head_valid = queued || f4_valid_q;
   assign head_rest  = head.ways & ~(CACHE_WAYS'(1'b1) << head_way);
   assign head_done  = head.tag || (head_rest == '0);
+  assign pop        = queued && head_done;
   assign push       = f4_valid_q && (queued || !head_done);
-  assign count_kept = (queued && head_done) ? count_q - 1'b1 : count_q;
+  assign count_kept = pop ? count_q - 1'b1 : count_q;
+
+  for (genvar i = 0; i < FIND_DEPTH; i++) begin : g_write_entry
+    assign write_entry[i] = push && (pop ? tail_q[i+1] : tail_q[i]);
+  end
 
   always_comb begin
     logic found;
@@ -259,8 +271,7 @@ module mln_icache_scrub
 
   always_comb begin
     queue_next = queue_q;
-    count_next = count_kept;
-    if (queued && head_done) begin
+    if (pop) begin
       for (int unsigned i = 0; i + 1 < FIND_DEPTH; i++) begin
         queue_next[i] = queue_q[i+1];
       end
@@ -268,29 +279,52 @@ module mln_icache_scrub
     end else if (queued) begin
       queue_next[0].ways = head_rest;
     end
-    if (push && count_kept < FIND_CNT_W'(FIND_DEPTH)) begin
-      queue_next[count_kept] = f4_finding_q;
-      if (!queued) queue_next[count_kept].ways = head_rest;
-      count_next = count_kept + 1'b1;
+    for (int unsigned i = 0; i < FIND_DEPTH; i++) begin
+      if (write_entry[i]) begin
+        queue_next[i] = f4_finding_q;
+        if (!queued) queue_next[i].ways = head_rest;
+      end
     end
+  end
+
+  always_comb begin
+    count_next = count_kept;
+    if (push && count_kept < FIND_CNT_W'(FIND_DEPTH)) count_next = count_kept + 1'b1;
+    tail_next = '0;
+    tail_next[count_next] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_q <= '0;
-      count_q <= '0;
+      queue_q  <= '0;
+      count_q  <= '0;
+      queued_q <= 1'b0;
+      tail_q   <= (FIND_DEPTH + 1)'(1'b1);
     end else begin
-      queue_q <= queue_next;
-      count_q <= count_next;
+      queue_q  <= queue_next;
+      count_q  <= count_next;
+      queued_q <= count_next != '0;
+      tail_q   <= tail_next;
     end
   end
 
   // Each read in flight or held may add one finding, so a read is taken only
-  // while the queue has room for it and for every read ahead of it
+  // while the queue has room for it and for every read ahead of it. The
+  // queued findings and the reads in F3 and F4 are summed a cycle ahead,
+  // because the acknowledge that depends on the sum reaches the array enables.
   logic [FIND_CNT_W:0] claimed;
+  logic [FIND_CNT_W:0] claim_next;
+  logic [FIND_CNT_W:0] claim_q;
 
-  assign claimed = (FIND_CNT_W + 1)'(count_q) + (FIND_CNT_W + 1)'(held_read_i) +
-      (FIND_CNT_W + 1)'(f2_valid_q) + (FIND_CNT_W + 1)'(f3_valid_q) + (FIND_CNT_W + 1)'(f4_valid_q);
+  assign claim_next = (FIND_CNT_W + 1)'(count_next) + (FIND_CNT_W + 1)'(f2_valid_q) +
+      (FIND_CNT_W + 1)'(finding_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) claim_q <= '0;
+    else claim_q <= claim_next;
+  end
+
+  assign claimed = claim_q + (FIND_CNT_W + 1)'(held_read_i) + (FIND_CNT_W + 1)'(f2_valid_q);
 
   assign ready_o = claimed < (FIND_CNT_W + 1)'(FIND_DEPTH);
   assign overflow_o = push && (count_kept == FIND_CNT_W'(FIND_DEPTH));
