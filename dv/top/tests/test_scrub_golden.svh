@@ -463,12 +463,8 @@ task automatic test_scrub_golden_race();
       return;
     end
 
-    // The raced register is committed at a steady pace in the hot loop.
-    // The sweep is used only when one of its commits falls in the window of
-    // the read in cycle a (commit port a-1 to a+1), and the flip goes in
-    // just after the commit before that one.
-    // A sweep is 6 cycles longer than a multiple of the commit pace, so the
-    // window comes round within four sweeps
+    // The commits drift against the sweep, so within a few sweeps one
+    // raced register has its next commit delta cycles after its read
     delta   = SCRUB_RACE_DELTAS[trial % $size(SCRUB_RACE_DELTAS)];
     aligned = 1'b0;
     for (int sweep = 0; sweep < 6 && !aligned; sweep++) begin

@@ -28,9 +28,8 @@ localparam int unsigned           STATUS_IRQ_FATAL       = 18;
 // Transaction-level scrubber of one pair. Each row is requested in the
 // cycle after the previous acknowledge and turns forced N cycles later, so
 // with the fetch port busy in every cycle a row takes exactly N + 1 cycles,
-// rows 0 to 255 in turn. In the full build the golden scan waits four
-// cycles for the last cache events and then takes targets 0 to 80, one per
-// cycle. A sweep ends with its count in RECOVERY, and the next one starts
+// rows 0 to 255 in turn. In the full build the golden scan waits for the
+// last cache events and then takes targets 0 to 80, one per cycle. A sweep ends with its count in RECOVERY, and the next one starts
 // in the same cycle.
 class tb_scrub_ref;
   bit          rollback;
