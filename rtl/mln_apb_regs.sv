@@ -154,8 +154,8 @@ module mln_apb_regs
   logic [       PAIR_W-1:0] pair_sel;
   logic [PAIR_OFFSET_W-1:0] pair_offset;
 
-  // PREADY follows the synchronized reset, so the first access after reset
-  // completes without a wait state
+  // The decode stays on the synchronized reset, which is high in the same
+  // cycles as the ready flop that drives PREADY
   assign ready = rst_ni;
 
   assign access      = apb_psel_i && apb_penable_i && ready;
