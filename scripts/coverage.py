@@ -24,6 +24,16 @@ TEST_TIMEOUT = 900
 BAD_WORDS = re.compile(r"\b(ERROR|FAIL|FATAL)\b|^%(Error|Fatal)", re.MULTILINE)
 PLAN_LABEL = re.compile(r"(?:^|_)c(\d+)(?:_|$)", re.IGNORECASE)
 
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".c", ".cc", ".cpp", ".vlt")
+
+# Top parameters of each build, as dv/run_tests.sh sets them
+BUILDS = {
+    "base":     {"ROLLBACK_EN": 0, "SCRUBBER_EN": 0},
+    "rollback": {"ROLLBACK_EN": 1, "SCRUBBER_EN": 0},
+    "scrubber": {"ROLLBACK_EN": 0, "SCRUBBER_EN": 1},
+    "full":     {"ROLLBACK_EN": 1, "SCRUBBER_EN": 1},
+}
+
 
 def entries(path):
     lines = pathlib.Path(path).read_text().splitlines() if pathlib.Path(path).exists() else []
@@ -36,6 +46,23 @@ def sources():
     return {str(path): hashlib.sha1(path.read_bytes()).hexdigest() for path in files}
 
 
+def listed_files(file_list):
+    """Source files of a file list, with the lists it names through -f"""
+    words = " ".join(line.split("//", 1)[0] for line in pathlib.Path(file_list).read_text().splitlines()).split()
+    files = set()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            files |= listed_files(words[index + 1])
+        elif word.endswith(SOURCE_SUFFIXES) and not word.startswith(("-", "+")):
+            files.add(word)
+    return files
+
+
+def source_size(file_list):
+    return sum(pathlib.Path(file).stat().st_size for file in listed_files(file_list)
+               if pathlib.Path(file).is_file())
+
+
 def log_ok(text):
     return re.search(r"\bPASS\b", text) and not BAD_WORDS.search(text)
 
@@ -45,12 +72,14 @@ def log_ok(text):
 # ============================================================================
 
 def build(model, jobs, optimize):
-    file_list, top, directory = model
+    file_list, top, variant, directory = model
+    parameters = [f"-G{name}={value}" for name, value in BUILDS.get(variant, {}).items()]
     c_includes = []
     for word in " ".join(line for line in pathlib.Path(file_list).read_text().splitlines()).split():
         if word.startswith("-I"):
             c_includes += ["-CFLAGS", "-I" + str(pathlib.Path(word[2:]).resolve())]
     command = (["verilator"] + VERILATOR_OPTIONS + c_includes +
+               parameters +
                ["--top-module", top, "-f", file_list, "-Mdir", str(directory), "-j", str(jobs)] +
                [item for level in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")
                 for item in ("-MAKEFLAGS", f"{level}={optimize}")])
@@ -237,6 +266,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--optimize", default="-O0")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--top-dir", help="programs of the top-level tests, passed as +TOP_DIR")
     options = parser.parse_args()
     out = pathlib.Path(options.build)
     out.mkdir(parents=True, exist_ok=True)
@@ -247,47 +277,71 @@ def main():
     start = time.time()
     snapshot = sources()
 
-    # Tests and their models
-    tests, models = [], {}
+    # Tests and their models, one model per file list, top and build
+    tests, models, invalid = [], {}, []
     for path in options.tests:
         for words in entries(path):
             name, file_list, top, seed, extra = words[0], words[1], words[2], words[3], words[4:]
+            variants = [word.split("=", 1)[1] for word in extra if word.startswith("build=")]
+            variant = variants[-1] if variants else ""
+            if variant and variant not in BUILDS:
+                problems.append(f"{name}: unknown build {variant}")
+                invalid.append(name)
+                continue
             # Verilator gives a random initial state to the whole model, not to one module
             arguments = [f"+verilator+seed+{seed}"]
+            arguments += [f"+TOP_DIR={options.top_dir}"] if options.top_dir else []
             arguments += ["+verilator+rand+reset+2" if word.startswith("random-init=") else word
-                          for word in extra]
-            key = (file_list, top)
+                          for word in extra if not word.startswith("build=")]
+            key = (file_list, top, variant)
             if key not in models:
-                suffix = top if all(other[1] != top for other in models) else f"{top}_{len(models)}"
-                models[key] = (file_list, top, out / f"obj_{suffix}")
+                suffix = f"{top}_{variant}" if variant else top
+                if any(model[3].name == f"obj_{suffix}" for model in models.values()):
+                    suffix += f"_{len(models)}"
+                models[key] = (file_list, top, variant, out / f"obj_{suffix}")
             tests.append((name, key, arguments))
-    # The design's own model gives every point of the RTL, so a unit that no test builds counts as missed
-    models[("design", options.top)] = (options.rtl, options.top, out / "obj_design")
+
+    # The design's own models give every point of the RTL, so a unit that no test builds counts
+    # as missed. The full build holds every optional part, and each build a test runs may hold
+    # code of its own. A build whose test model already holds the whole design needs none.
+    design_files = listed_files(options.rtl)
+    design_keys = []
+    for variant in sorted({"full"} | {key[2] for key in models if key[2]}):
+        if any(key[2] == variant and design_files <= listed_files(key[0]) for key in models):
+            continue
+        key = ("design", options.top, variant)
+        models[key] = (options.rtl, options.top, variant, out / f"obj_design_{variant}")
+        design_keys.append(key)
     known = {words[0] for words in entries(options.known)}
 
-    # Build every model at once
-    build_jobs = max(2, options.jobs // len(models))
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        built = dict(zip(models, pool.map(lambda model: build(model, build_jobs, options.optimize),
-                                          models.values())))
-    print(f"models built in {time.time() - start:.0f} s")
-    for key, (good, seconds) in built.items():
-        print(f"build {key[1]} {'ok' if good else 'FAILED'} ({seconds:.0f} s, log {models[key][2]}.log)")
-        if not good:
-            problems.append(f"build of {key[1]} from {key[0]} failed")
-
-    # Tests
     def one(test):
         name, key, arguments = test
         if not built[key][0]:
             return name, False, 0.0
-        binary = models[key][2] / f"V{key[1]}"
+        binary = models[key][3] / f"V{key[1]}"
         return (name, *run(binary, arguments, out / f"{name}.dat", out / f"{name}.log"))
 
-    tests_start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        results = list(pool.map(one, tests))
-    print(f"tests run in {time.time() - tests_start:.0f} s")
+    # Largest models first, and the tests of each model as soon as it is built, so that the
+    # top-level build and its long tests set the run time rather than the order of the list
+    order = sorted(models, key=lambda key: source_size(models[key][0]), reverse=True)
+    build_jobs = max(2, options.jobs // len(models))
+    built, running = {}, {}
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as builders, \
+            concurrent.futures.ThreadPoolExecutor(options.jobs) as runners:
+        pending = {builders.submit(build, models[key], build_jobs, options.optimize): key for key in order}
+        for future in concurrent.futures.as_completed(pending):
+            key = pending[future]
+            built[key] = future.result()
+            running.update({test[0]: runners.submit(one, test) for test in tests if test[1] == key})
+        print(f"models built in {time.time() - start:.0f} s")
+        results = [running[name].result() for name, _, _ in tests]
+    print(f"tests done {time.time() - start:.0f} s after the start")
+    for key in order:
+        good, seconds = built[key]
+        label = f"{key[1]} ({key[2]} build)" if key[2] else key[1]
+        print(f"build {label} {'ok' if good else 'FAILED'} ({seconds:.0f} s, log {models[key][3]}.log)")
+        if not good:
+            problems.append(f"build of {label} from {key[0]} failed")
     failed = 0
     for name, good, seconds in results:
         if good:
@@ -297,22 +351,26 @@ def main():
         else:
             failed += 1
             print(f"FAIL {name} (log {out / name}.log)")
+    failed += len(invalid)
     if failed:
         problems.append(f"{failed} tests failed in Verilator")
 
     # Design points with their counts cleared, merged with every test
-    design = out / "design.dat"
-    design.unlink(missing_ok=True)
-    if built[("design", options.top)][0]:
-        subprocess.run([str(models[("design", options.top)][2] / f"V{options.top}"),
-                        f"+verilator+coverage+file+{design}"], stdout=subprocess.DEVNULL, timeout=60)
-    if design.exists():
-        zeroed = re.sub(r"(?m)^(C '.*') \d+$", r"\1 0", design.read_text(errors="replace"))
-        (out / "design_points.dat").write_text(zeroed)
-    else:
-        problems.append("no point list of the design")
     inputs = [str(out / f"{name}.dat") for name, _, _ in tests if (out / f"{name}.dat").exists()]
-    inputs += [str(out / "design_points.dat")] if design.exists() else []
+    for key in design_keys:
+        design = out / f"design_{key[2]}.dat"
+        points = out / f"design_points_{key[2]}.dat"
+        design.unlink(missing_ok=True)
+        points.unlink(missing_ok=True)
+        if built[key][0]:
+            subprocess.run([str(models[key][3] / f"V{options.top}"),
+                            f"+verilator+coverage+file+{design}"], stdout=subprocess.DEVNULL, timeout=60)
+        if design.exists():
+            zeroed = re.sub(r"(?m)^(C '.*') \d+$", r"\1 0", design.read_text(errors="replace"))
+            points.write_text(zeroed)
+            inputs.append(str(points))
+        else:
+            problems.append(f"no point list of the design in the {key[2]} build")
     merged = out / "merged.dat"
     merged.unlink(missing_ok=True)
     merge = subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs)
@@ -341,7 +399,7 @@ def main():
         print(f"problem: {problem}")
     verdict = "FAIL" if problems else "PASS"
     print(f"coverage {verdict}: lines {lines:.1f}%, branches {branches:.1f}%, target {options.target:g}%,"
-          f" cover points {reached} of {len(plan)}, tests {len(results) - failed} of {len(results)} passed"
+          f" cover points {reached} of {len(plan)}, tests {len(results) + len(invalid) - failed} of {len(results) + len(invalid)} passed"
           f" ({time.time() - start:.0f} s)")
     return 1 if problems else 0
 
