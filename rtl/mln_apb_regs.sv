@@ -182,8 +182,15 @@ module mln_apb_regs
   mln_reg_recovery_t [NUM_PAIRS-1:0] recovery_q;
 
   // ==========================================================================
-  // Read mux and access checks
+  // Read words and access checks
   // ==========================================================================
+
+  // Every word of the map sits in a table indexed by PADDR[8:2], so the read
+  // path is one mux on the address over values taken from flops
+  localparam int unsigned WORD_INDEX_W = 7;
+  localparam int unsigned WORDS        = 2 ** WORD_INDEX_W;
+  localparam int unsigned GLOBAL_WORDS = WORDS / 2;
+  localparam int unsigned PAIR_WORDS   = 2 ** (PAIR_OFFSET_W - 2);
 
   logic [APB_DATA_W-1:0] read_data;
   logic                  mapped;
@@ -193,23 +200,30 @@ module mln_apb_regs
   logic                  write_ok;
   logic                  slave_error;
 
-  mln_reg_build_t                          build_word;
-  mln_reg_bucket_t                         bucket_word;
-  mln_reg_pair_ctrl_t                      ctrl_word;
+  logic [       WORDS-1:0][APB_DATA_W-1:0] word_data;
+  logic [       WORDS-1:0]                 word_mapped;
+  logic [       WORDS-1:0]                 word_writable;
+  logic [WORD_INDEX_W-1:0]                 word_index;
+  logic                                    word_in_map;
+
+  mln_reg_build_t                                          build_word;
+  mln_reg_bucket_t                                         bucket_word;
   /* verilator lint_off UNUSEDSIGNAL */
-  mln_reg_bucket_t                         bucket_write;
-  mln_reg_pair_ctrl_t                      ctrl_write;
+  mln_reg_bucket_t                                         bucket_write;
+  mln_reg_pair_ctrl_t                                      ctrl_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  mln_reg_pair_status_t                    status_word;
-  mln_reg_record_status_t                  record_status_word;
-  mln_reg_record_w0_t                      record_w0_word;
-  logic                   [APB_DATA_W-1:0] weight_word;
-  logic                   [  WEIGHT_W-1:0] weight_field;
-  logic                                    weight_legal;
-  mln_record_t                             head;
+  logic                   [APB_DATA_W-1:0]                 weight_word;
+  logic                   [  WEIGHT_W-1:0]                 weight_field;
+  logic                                                    weight_legal;
+  mln_reg_pair_ctrl_t     [ NUM_PAIRS-1:0]                 ctrl_word;
+  mln_reg_pair_status_t   [ NUM_PAIRS-1:0]                 status_word;
+  mln_reg_record_status_t [ NUM_PAIRS-1:0]                 record_status_word;
+  mln_reg_record_w0_t     [ NUM_PAIRS-1:0]                 record_w0_word;
+  mln_record_t            [ NUM_PAIRS-1:0]                 head;
 
-  assign head = fcu_regs_head_i[pair_sel];
+  assign head = fcu_regs_head_i;
 
+  // Register words
   always_comb begin
     build_word             = '0;
     build_word.rollback_en = ROLLBACK_EN;
@@ -231,105 +245,130 @@ module mln_apb_regs
       end
     end
 
-    ctrl_word      = '0;
-    ctrl_word.hold = hold_q[pair_sel];
-    ctrl_write     = mln_reg_pair_ctrl_t'(apb_pwdata_i);
+    ctrl_write = mln_reg_pair_ctrl_t'(apb_pwdata_i);
 
-    status_word                 = '0;
-    status_word.state           = pair_regs_status_i[pair_sel].state;
-    status_word.retry_count     = pair_regs_status_i[pair_sel].retry_count;
-    status_word.demoted         = arb_regs_demoted_i[pair_sel];
-    status_word.tokens          = arb_regs_tokens_i[pair_sel];
-    status_word.golden_unusable = pair_regs_status_i[pair_sel].golden_unusable;
-    status_word.irq_error       = fcu_regs_irq_error_i[pair_sel];
-    status_word.irq_fatal       = fcu_regs_irq_fatal_i[pair_sel];
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      ctrl_word[p]      = '0;
+      ctrl_word[p].hold = hold_q[p];
 
-    record_status_word       = '0;
-    record_status_word.count = fcu_regs_count_i[pair_sel];
-    record_status_word.lost  = fcu_regs_lost_i[pair_sel];
+      status_word[p]                 = '0;
+      status_word[p].state           = pair_regs_status_i[p].state;
+      status_word[p].retry_count     = pair_regs_status_i[p].retry_count;
+      status_word[p].demoted         = arb_regs_demoted_i[p];
+      status_word[p].tokens          = arb_regs_tokens_i[p];
+      status_word[p].golden_unusable = pair_regs_status_i[p].golden_unusable;
+      status_word[p].irq_error       = fcu_regs_irq_error_i[p];
+      status_word[p].irq_fatal       = fcu_regs_irq_fatal_i[p];
 
-    record_w0_word          = '0;
-    record_w0_word.kind     = head.kind;
-    record_w0_word.syndrome = head.syndrome;
-    record_w0_word.way      = head.way;
-    record_w0_word.set      = head.set;
-    record_w0_word.pair     = head.pair;
+      record_status_word[p]       = '0;
+      record_status_word[p].count = fcu_regs_count_i[p];
+      record_status_word[p].lost  = fcu_regs_lost_i[p];
+
+      record_w0_word[p]          = '0;
+      record_w0_word[p].kind     = head[p].kind;
+      record_w0_word[p].syndrome = head[p].syndrome;
+      record_w0_word[p].way      = head[p].way;
+      record_w0_word[p].set      = head[p].set;
+      record_w0_word[p].pair     = head[p].pair;
+    end
   end
 
+  // Word table
   always_comb begin
-    read_data = '0;
-    mapped    = 1'b1;
-    writable  = 1'b0;
-    legal     = 1'b1;
+    word_data     = '0;
+    word_mapped   = '0;
+    word_writable = '0;
 
-    if (pair_hit) begin
-      if (pair_offset[PAIR_OFFSET_W-1]) begin
-        // COUNTER_k at 0x20 + 4k holds types 2k and 2k + 1
-        if (pair_offset[1:0] == 2'b00) begin
-          read_data = {
-            fcu_regs_counter_i[pair_sel][{pair_offset[4:2], 1'b1}],
-            fcu_regs_counter_i[pair_sel][{pair_offset[4:2], 1'b0}]
-          };
-        end else begin
-          mapped = 1'b0;
-        end
-      end else begin
-        case (pair_offset)
-          REG_PAIR_CTRL: begin
-            read_data = ctrl_word;
-            writable  = 1'b1;
-          end
-          REG_PAIR_STATUS:   read_data = status_word;
-          REG_RECORD_STATUS: read_data = record_status_word;
-          REG_RECORD_W0:     read_data = record_w0_word;
-          REG_RECORD_W1:     read_data = head.addr[31:0];
-          REG_RECORD_W2:     read_data = APB_DATA_W'(head.addr[ADDR_W-1:32]);
-          REG_RECORD_POP:    writable = 1'b1;
-          REG_RECOVERY:      read_data = recovery_q[pair_sel];
-          default:           mapped = 1'b0;
-        endcase
-      end
-    end else begin
-      case (apb_paddr_i)
-        REG_ID:    read_data = ID_VALUE;
-        REG_BUILD: read_data = build_word;
+    for (int unsigned i = 0; i < GLOBAL_WORDS; i++) begin
+      word_mapped[i] = 1'b1;
+      case (APB_ADDR_W'(4 * i))
+        REG_ID:    word_data[i] = ID_VALUE;
+        REG_BUILD: word_data[i] = build_word;
         REG_DEV_BASE_LO: begin
-          read_data = device_base_q[31:0];
-          writable  = 1'b1;
+          word_data[i]     = device_base_q[31:0];
+          word_writable[i] = 1'b1;
         end
         REG_DEV_BASE_HI: begin
-          read_data = APB_DATA_W'(device_base_q[ADDR_W-1:32]);
-          writable  = 1'b1;
+          word_data[i]     = APB_DATA_W'(device_base_q[ADDR_W-1:32]);
+          word_writable[i] = 1'b1;
         end
         REG_DEV_MASK_LO: begin
-          read_data = device_mask_q[31:0];
-          writable  = 1'b1;
+          word_data[i]     = device_mask_q[31:0];
+          word_writable[i] = 1'b1;
         end
         REG_DEV_MASK_HI: begin
-          read_data = APB_DATA_W'(device_mask_q[ADDR_W-1:32]);
-          writable  = 1'b1;
+          word_data[i]     = APB_DATA_W'(device_mask_q[ADDR_W-1:32]);
+          word_writable[i] = 1'b1;
         end
         REG_ARB_WEIGHT: begin
-          read_data = weight_word;
-          writable  = 1'b1;
-          legal     = weight_legal;
+          word_data[i]     = weight_word;
+          word_writable[i] = 1'b1;
         end
         REG_BUCKET: begin
-          read_data = bucket_word;
-          writable  = 1'b1;
-          legal     = (bucket_write.depth != '0) && (bucket_write.refill_period != '0);
+          word_data[i]     = bucket_word;
+          word_writable[i] = 1'b1;
         end
         REG_RETRY_WINDOW: begin
-          read_data = APB_DATA_W'(retry_window_q);
-          writable  = 1'b1;
+          word_data[i]     = APB_DATA_W'(retry_window_q);
+          word_writable[i] = 1'b1;
         end
         REG_SCRUB_INTERVAL: begin
-          read_data = APB_DATA_W'(scrub_interval_q);
-          writable  = 1'b1;
-          legal     = apb_pwdata_i[15:0] != '0;
+          word_data[i]     = APB_DATA_W'(scrub_interval_q);
+          word_writable[i] = 1'b1;
         end
-        default:   mapped = 1'b0;
+        default: word_mapped[i] = 1'b0;
       endcase
+    end
+
+    for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
+      for (int unsigned w = 0; w < PAIR_WORDS; w++) begin
+        int unsigned i;
+        i              = GLOBAL_WORDS + PAIR_WORDS * p + w;
+        word_mapped[i] = 1'b1;
+        if (w >= PAIR_WORDS / 2) begin
+          // COUNTER_k at 0x20 + 4k holds types 2k and 2k + 1
+          word_data[i] = {
+            fcu_regs_counter_i[p][2*(w-PAIR_WORDS/2)+1],
+            fcu_regs_counter_i[p][2*(w-PAIR_WORDS/2)]
+          };
+        end else begin
+          case (PAIR_OFFSET_W'(4 * w))
+            REG_PAIR_CTRL: begin
+              word_data[i]     = ctrl_word[p];
+              word_writable[i] = 1'b1;
+            end
+            REG_PAIR_STATUS:   word_data[i] = status_word[p];
+            REG_RECORD_STATUS: word_data[i] = record_status_word[p];
+            REG_RECORD_W0:     word_data[i] = record_w0_word[p];
+            REG_RECORD_W1:     word_data[i] = head[p].addr[31:0];
+            REG_RECORD_W2:     word_data[i] = APB_DATA_W'(head[p].addr[ADDR_W-1:32]);
+            REG_RECORD_POP:    word_writable[i] = 1'b1;
+            REG_RECOVERY:      word_data[i] = recovery_q[p];
+            default:           word_mapped[i] = 1'b0;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Address lookup
+  assign word_index  = apb_paddr_i[WORD_INDEX_W+1:2];
+  assign word_in_map = (apb_paddr_i[APB_ADDR_W-1:WORD_INDEX_W+2] == '0) && (apb_paddr_i[1:0] == 2'b00);
+  assign read_data   = word_data[word_index];
+  assign mapped      = word_in_map && word_mapped[word_index];
+  assign writable    = word_writable[word_index];
+
+  // Field values
+  always_comb begin
+    legal = 1'b1;
+    if (apb_paddr_i == REG_ARB_WEIGHT) begin
+      legal = weight_legal;
+    end
+    if (apb_paddr_i == REG_BUCKET) begin
+      legal = (bucket_write.depth != '0) && (bucket_write.refill_period != '0);
+    end
+    if (apb_paddr_i == REG_SCRUB_INTERVAL) begin
+      legal = apb_pwdata_i[15:0] != '0;
     end
   end
 
@@ -501,7 +540,7 @@ module mln_apb_regs
   assign regs_fcu_pop_o   = pop_q;
   assign regs_fcu_clear_o = clear_q;
 
-  assign apb_prdata_o  = (access && !apb_pwrite_i) ? read_data : '0;
+  assign apb_prdata_o  = (access && !apb_pwrite_i && word_in_map) ? read_data : '0;
   assign apb_pready_o  = reset_regs_ready_i;
   assign apb_pslverr_o = slave_error;
 
