@@ -18,7 +18,7 @@ include dv/coverage.mk
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # ----------------------------------------------------------------------------
 # Tool presence: a missing tool fails the target
