@@ -546,6 +546,7 @@ package mln_tb_pkg;
     // Device load read before a rollback and not committed, which the
     // replay slot holds
     bit              replay_pending;
+    bit              replay_diverging;
     int unsigned     replay_index;
     mln_axi_ax_t     replay_read;
     mln_axi_ax_t     last_read;
@@ -615,6 +616,7 @@ package mln_tb_pkg;
              store_records
              ));
       end
+      replay_diverging = 1'b0;
       if (loads_read == load_records + 1) begin
         replay_pending = 1'b1;
         replays++;
