@@ -32,6 +32,7 @@ module mln_pair
   output logic                       pair_arb_clear_o,
   output mln_rd_req_t [RD_SRC_N-1:0] pair_arb_rd_req_o,
   input  logic        [RD_SRC_N-1:0] arb_pair_grant_i,
+  input  logic                       arb_pair_proven_i,
   input  mln_rd_rsp_t                axi_pair_rd_rsp_i,
   output logic        [         1:0] pair_arb_token_take_o,
   input  logic                       arb_pair_overdraw_i,
@@ -150,9 +151,13 @@ module mln_pair
     main_in.data_ready      = sb_core_ready && port_open;
     main_in.load_rsp        = sb_core_load_rsp;
     main_in.load_rsp.valid  = sb_core_load_rsp.valid && ctrl_run;
-    main_in.restore         = golden_core_restore;
-    main_in.restore.valid   = golden_core_restore.valid && ctrl_restore;
     main_in.irq_defer       = sb_core_irq_defer;
+
+    // The golden file leaves the word undefined between streams, so the port
+    // carries it only with its valid flag
+    if (golden_core_restore.valid && ctrl_restore) begin
+      main_in.restore = golden_core_restore;
+    end
   end
 
   assign fetch_accept = core_main.fetch_req.valid && main_in.fetch_ready;
@@ -305,6 +310,7 @@ module mln_pair
     .icache_core_rsp_o       (icache_core_rsp),
     .icache_arb_rd_req_o     (icache_arb_rd_req),
     .arb_icache_grant_i      (arb_pair_grant_i[FILL_SLOTS-1:0]),
+    .arb_icache_proven_i     (arb_pair_proven_i),
     .axi_icache_rd_rsp_i     (axi_pair_rd_rsp_i),
     .icache_arb_token_take_o (pair_arb_token_take_o),
     .scrub_icache_req_i      (scrub_icache_req),

@@ -6,13 +6,16 @@
 // properties hold whatever the cache requests.
 module mln_pair_fence_formal
   import mln_pkg::*;
-(
+#(
+  parameter bit ROLLBACK_EN = 1'b0
+) (
   input logic                           clk_i,
   input logic                           rst_ni,
   input mln_core_out_t  [NUM_ROLES-1:0] core_pair_i,
   input mln_cfg_t                       cfg_i,
   input mln_pair_ctrl_t                 regs_pair_ctrl_i,
   input logic           [ RD_SRC_N-1:0] arb_pair_grant_i,
+  input logic                           arb_pair_proven_i,
   input mln_rd_rsp_t                    axi_pair_rd_rsp_i,
   input logic                           arb_pair_overdraw_i,
   input logic                           axi_pair_wr_ready_i,
@@ -34,7 +37,8 @@ module mln_pair_fence_formal
   mln_event_t       [EVT_SRC_N-1:0] pair_fcu_event;
 
   mln_pair #(
-    .PAIR_ID(0)
+    .PAIR_ID    (0),
+    .ROLLBACK_EN(ROLLBACK_EN)
   ) u_pair (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -49,6 +53,7 @@ module mln_pair_fence_formal
     .pair_arb_clear_o     (pair_arb_clear),
     .pair_arb_rd_req_o    (pair_arb_rd_req),
     .arb_pair_grant_i     (arb_pair_grant_i),
+    .arb_pair_proven_i    (arb_pair_proven_i),
     .axi_pair_rd_rsp_i    (axi_pair_rd_rsp_i),
     .pair_arb_token_take_o(pair_arb_token_take),
     .arb_pair_overdraw_i  (arb_pair_overdraw_i),

@@ -11,8 +11,7 @@ localparam logic [ADDR_W-1:0] RBREVIEW_DEVICE_WORD = 40'h00_4000_0400;
 localparam logic [63:0]       RBREVIEW_VALUE_FLIP  = 64'h0000_0100_0000_0000;
 localparam logic [63:0]       RBREVIEW_FETCH_FLIP  = 64'h40;
 localparam int unsigned       RBREVIEW_FAULT_TRIES = 8;
-localparam int unsigned       RBREVIEW_RESTORE_MAX = 5_000;
-localparam int unsigned       RBREVIEW_DEFER_LAG   = 8;
+localparam int unsigned       RBREVIEW_DEFER_LAG   = 4;
 // verilog_format: on
 
 // ============================================================================
@@ -47,21 +46,39 @@ typedef struct {
   logic [ADDR_W-1:0] addr;
 } rbreview_event_t;
 
+// A restore after a block or pair reset brings back the reset state and
+// goes to its own queue, so that rbreview_restores holds rollbacks only.
+// With the scrubber, a golden error that a restore reported is found again by
+// the golden scan, once for a single-bit error that it then writes back, and
+// on every sweep for a double-bit error while the pair is held. Those repeats
+// are accepted, and records they push out of a full queue may be lost.
 bit                rbreview_monitor_on;
-bit                rbreview_in_restore [NUM_PAIRS];
-bit                rbreview_running    [NUM_PAIRS] [NUM_ROLES];
-rbreview_restore_t rbreview_restores   [NUM_PAIRS] [        $];
-rbreview_level_t   rbreview_defer      [NUM_PAIRS] [        $];
-rbreview_retire_t  rbreview_retires    [NUM_PAIRS] [        $];
-rbreview_retire_t  rbreview_traces     [NUM_PAIRS] [        $];
-logic [ADDR_W-1:0] rbreview_first_fetch[NUM_PAIRS] [NUM_ROLES] [$];
-longint unsigned   rbreview_restore_reads[NUM_PAIRS];
+bit                rbreview_in_restore    [NUM_PAIRS];
+bit                rbreview_rolling       [NUM_PAIRS];
+bit                rbreview_released      [NUM_PAIRS];
+bit                rbreview_reset_sent    [NUM_PAIRS];
+bit                rbreview_running       [NUM_PAIRS] [NUM_ROLES];
+rbreview_restore_t rbreview_restores      [NUM_PAIRS] [        $];
+rbreview_restore_t rbreview_reset_restores[NUM_PAIRS] [        $];
+rbreview_event_t   rbreview_echoes        [NUM_PAIRS] [        $];
+int unsigned       rbreview_lost_seen     [NUM_PAIRS];
+rbreview_level_t   rbreview_defer         [NUM_PAIRS] [        $];
+rbreview_retire_t  rbreview_retires       [NUM_PAIRS] [        $];
+rbreview_retire_t  rbreview_traces        [NUM_PAIRS] [        $];
+logic [ADDR_W-1:0] rbreview_first_fetch   [NUM_PAIRS] [NUM_ROLES] [$];
+longint unsigned   rbreview_restore_reads [NUM_PAIRS];
 
 function automatic void rbreview_clear_logs();
   for (int p = 0; p < NUM_PAIRS; p++) begin
     rbreview_in_restore[p]    = 1'b0;
+    rbreview_rolling[p]       = 1'b0;
+    rbreview_released[p]      = 1'b0;
+    rbreview_reset_sent[p]    = 1'b0;
     rbreview_restore_reads[p] = 0;
     rbreview_restores[p].delete();
+    rbreview_reset_restores[p].delete();
+    rbreview_echoes[p].delete();
+    rbreview_lost_seen[p] = 0;
     rbreview_defer[p].delete();
     rbreview_retires[p].delete();
     rbreview_traces[p].delete();
@@ -76,9 +93,20 @@ endfunction
 // Monitor
 // ============================================================================
 
+function automatic rbreview_restore_t rbreview_take_word(rbreview_restore_t episode,
+                                                         mln_restore_t word);
+  if (32'(word.target) != episode.words) episode.ordered = 1'b0;
+  if (32'(word.target) < GOLDEN_WORDS) episode.value[word.target] = word.value;
+  episode.words++;
+  if (word.last === 1'b1) begin
+    episode.complete = 1'b1;
+    episode.finish   = cycle;
+  end
+  return episode;
+endfunction
+
 function automatic void rbreview_sample_restore(int unsigned p, mln_restore_t word);
   rbreview_restore_t episode;
-  int unsigned       last;
   if (!rbreview_in_restore[p]) begin
     episode.start    = cycle;
     episode.finish   = 0;
@@ -86,16 +114,15 @@ function automatic void rbreview_sample_restore(int unsigned p, mln_restore_t wo
     episode.ordered  = 1'b1;
     episode.complete = 1'b0;
     foreach (episode.value[k]) episode.value[k] = '0;
-    rbreview_restores[p].push_back(episode);
+    rbreview_rolling[p] = rbreview_released[p] && !rbreview_reset_sent[p];
+    if (rbreview_rolling[p]) rbreview_restores[p].push_back(episode);
+    else rbreview_reset_restores[p].push_back(episode);
     rbreview_in_restore[p] = 1'b1;
   end
-  last = rbreview_restores[p].size() - 1;
-  if (32'(word.target) != rbreview_restores[p][last].words) rbreview_restores[p][last].ordered = 1'b0;
-  if (32'(word.target) < GOLDEN_WORDS) rbreview_restores[p][last].value[word.target] = word.value;
-  rbreview_restores[p][last].words++;
-  if (word.last === 1'b1) begin
-    rbreview_restores[p][last].complete = 1'b1;
-    rbreview_restores[p][last].finish   = cycle;
+  if (rbreview_rolling[p]) begin
+    rbreview_restores[p][$] = rbreview_take_word(rbreview_restores[p][$], word);
+  end else begin
+    rbreview_reset_restores[p][$] = rbreview_take_word(rbreview_reset_restores[p][$], word);
   end
 endfunction
 
@@ -120,6 +147,10 @@ function automatic void rbreview_sample_pair(int unsigned p);
       rbreview_running[p][r] = 1'b0;
     end else if (!rbreview_running[p][r]) begin
       rbreview_running[p][r] = 1'b1;
+      if (r == ROLE_MAIN) begin
+        rbreview_released[p]   = 1'b1;
+        rbreview_reset_sent[p] = 1'b0;
+      end
       rbreview_first_fetch[p][r].push_back(core_dcls[p][r].fetch_req.valid === 1'b1 ?
                                            core_dcls[p][r].fetch_req.addr : '1);
     end
@@ -135,7 +166,9 @@ function automatic void rbreview_sample_pair(int unsigned p);
       rbreview_retires[p].push_back('{cycle: cycle, retire: main_out.retire});
     end
   end
-  if (dcls_trace[p].valid === 1'b1) rbreview_traces[p].push_back('{cycle: cycle, retire: dcls_trace[p]});
+  if (dcls_trace[p].valid === 1'b1) begin
+    rbreview_traces[p].push_back('{cycle: cycle, retire: dcls_trace[p]});
+  end
 endfunction
 
 always @(negedge clk) begin
@@ -170,7 +203,9 @@ endfunction
 function automatic int unsigned rbreview_traces_at(int unsigned pair, logic [63:0] pc);
   int unsigned count;
   count = 0;
-  for (int i = 0; i < rbreview_traces[pair].size(); i++) if (rbreview_traces[pair][i].retire.pc == pc) count++;
+  for (int i = 0; i < rbreview_traces[pair].size(); i++) begin
+    if (rbreview_traces[pair][i].retire.pc == pc) count++;
+  end
   return count;
 endfunction
 
@@ -239,13 +274,16 @@ endfunction
 
 // State after the first count instructions of a log
 function automatic void rbreview_log_state(mln_tb_program program_h, int unsigned count,
-                                           logic [63:0] boot, output bit [63:0] state[GOLDEN_WORDS]);
+                                           logic [63:0] boot,
+                                           output bit [63:0] state[GOLDEN_WORDS]);
   foreach (state[k]) state[k] = '0;
   state[RESTORE_PC] = boot;
   for (int unsigned i = 0; i < count && i < program_h.size(); i++) begin
     mln_tb_commit_t rec;
     rec = program_h.records[i];
-    if (rec.rd_file == RD_X && rec.rd_index != 0) state[int'(RESTORE_X_BASE)+rec.rd_index] = rec.rd_value;
+    if (rec.rd_file == RD_X && rec.rd_index != 0) begin
+      state[int'(RESTORE_X_BASE)+rec.rd_index] = rec.rd_value;
+    end
     if (rec.rd_file == RD_F) state[int'(RESTORE_F_BASE)+rec.rd_index] = rec.rd_value;
     for (int unsigned k = 0; k < rec.csr_count && k < RECORDS_MAX; k++) begin
       state[int'(RESTORE_CSR_BASE)+int'(rec.csr_slot[k])] = rec.csr_value[k];
@@ -281,6 +319,29 @@ function automatic void rbreview_check_restore(int unsigned pair, int unsigned i
   end
 endfunction
 
+// The last restore after a reset holds the reset state of boot
+function automatic void rbreview_check_reset_restore(int unsigned pair, logic [63:0] boot,
+                                                     string what);
+  rbreview_restore_t episode;
+  if (rbreview_reset_restores[pair].size() == 0) begin
+    fail($sformatf("pair %0d %s: no restore after the reset", pair, what));
+    return;
+  end
+  episode = rbreview_reset_restores[pair][$];
+  if (!episode.complete || !episode.ordered || episode.words != GOLDEN_WORDS) begin
+    fail($sformatf("pair %0d %s: reset restore of %0d words, ordered %b, final word %b", pair,
+                   what, episode.words, episode.ordered, episode.complete));
+  end
+  for (int k = 0; k < GOLDEN_WORDS; k++) begin
+    logic [63:0] expected;
+    expected = (k == RESTORE_PC) ? boot : '0;
+    if (episode.value[k] !== expected) begin
+      fail($sformatf("pair %0d %s: reset restore word %0d is %h, expected %h", pair, what, k,
+                     episode.value[k], expected));
+    end
+  end
+endfunction
+
 // ============================================================================
 // Test steps
 // ============================================================================
@@ -293,6 +354,11 @@ task automatic rbreview_start(int unsigned pair, mln_tb_program program_h, bit o
   corner_start();
 endtask
 
+task automatic rbreview_pair_reset(int unsigned pair);
+  rbreview_reset_sent[pair] = 1'b1;
+  corner_pair_reset(pair);
+endtask
+
 task automatic rbreview_wait_restore(int unsigned pair, int unsigned index,
                                      int unsigned limit = 200_000);
   longint unsigned start;
@@ -303,7 +369,8 @@ task automatic rbreview_wait_restore(int unsigned pair, int unsigned index,
   end
 endtask
 
-task automatic rbreview_wait_runs(int unsigned pair, int unsigned runs, int unsigned limit = 200_000);
+task automatic rbreview_wait_runs(int unsigned pair, int unsigned runs,
+                                  int unsigned limit = 200_000);
   longint unsigned start;
   start = cycle;
   while (corner_runs[pair].size() < runs && cycle < start + limit) @(posedge clk);
@@ -402,10 +469,28 @@ task automatic rbreview_expect_status(int unsigned pair, mln_pair_state_e state,
   if (seen != state || (retries >= 0 && seen_retries != retries) || fatal != fatal_expected ||
       (state == PAIR_RUN && unusable)) begin
     fail($sformatf(
-         "pair %0d %s: %s, retry count %0d, golden unusable %b, irq_fatal %b; expected %s, retry count %0d",
+         "pair %0d %s: %s, retries %0d, unusable %b, irq_fatal %b; expected %s, retries %0d",
          pair, what, seen.name(), seen_retries, unusable, fatal, state.name(), retries));
   end
 endtask
+
+// Queued records against the expected ones in any order, and no other
+function automatic bit rbreview_is_echo(int unsigned pair, tb_record_t record);
+  foreach (rbreview_echoes[pair][e]) begin
+    if (record.kind == rbreview_echoes[pair][e].kind &&
+        record.set == SET_W'(rbreview_echoes[pair][e].set)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit rbreview_echo_floods(int unsigned pair);
+  foreach (rbreview_echoes[pair][e]) begin
+    if (rbreview_echoes[pair][e].kind == EVT_GOLDEN_DOUBLE) return 1'b1;
+  end
+  return 1'b0;
+endfunction
 
 // Queued records against the expected ones in any order, and no other
 task automatic rbreview_expect_records(int unsigned pair, rbreview_event_t expected[$],
@@ -413,9 +498,19 @@ task automatic rbreview_expect_records(int unsigned pair, rbreview_event_t expec
   tb_record_t  records[$];
   int unsigned lost;
   bit          used   [];
+  if (SCRUBBER_EN) begin
+    foreach (expected[e]) begin
+      if (expected[e].kind inside {EVT_GOLDEN_SINGLE, EVT_GOLDEN_DOUBLE}) begin
+        rbreview_echoes[pair].push_back(expected[e]);
+      end
+    end
+  end
   pop_records(pair, records, lost);
   used = new[records.size()];
-  if (lost != 0) fail($sformatf("pair %0d %s: %0d records lost", pair, what, lost));
+  if (rbreview_echo_floods(pair)) rbreview_lost_seen[pair] = lost;
+  if (lost != rbreview_lost_seen[pair]) begin
+    fail($sformatf("pair %0d %s: %0d records lost", pair, what, lost));
+  end
   foreach (expected[e]) begin
     bit found;
     found = 1'b0;
@@ -436,10 +531,28 @@ task automatic rbreview_expect_records(int unsigned pair, rbreview_event_t expec
     end
   end
   foreach (records[i]) begin
-    if (!used[i]) begin
+    if (!used[i] && !rbreview_is_echo(pair, records[i])) begin
       fail($sformatf("pair %0d %s: unexpected %s record, syndrome %h way %0d set %0d address %h",
                      pair, what, records[i].kind.name(), records[i].syndrome, records[i].way,
                      records[i].set, records[i].addr));
+    end
+  end
+endtask
+
+// Event counters, with repeats of the golden errors that the scrubber finds
+// again counted as at least the expected number
+task automatic rbreview_expect_counters(int unsigned pair, int unsigned expected[EVT_TYPES]);
+  for (int k = 1; k < EVT_TYPES; k++) begin
+    int unsigned value;
+    mln_event_e  kind;
+    bit          echoed;
+    kind   = mln_event_e'(k);
+    echoed = 1'b0;
+    foreach (rbreview_echoes[pair][e]) if (rbreview_echoes[pair][e].kind == kind) echoed = 1'b1;
+    read_counter(pair, kind, value);
+    if (echoed ? (value < expected[k]) : (value != expected[k])) begin
+      fail($sformatf("pair %0d: %0d %s, expected %s%0d", pair, value, kind.name(),
+                     echoed ? "at least " : "", expected[k]));
     end
   end
 endtask
