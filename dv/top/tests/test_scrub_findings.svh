@@ -64,6 +64,10 @@ task automatic test_scrub_findings();
   logic             [  ADDR_W-1:0] control;
   logic             [  ADDR_W-1:0] hot;
   logic             [  ADDR_W-1:0] tag_lines [3];
+  logic             [  ADDR_W-1:0] two_lines [2];
+  int                              two_ways  [2];
+  longint unsigned                 two_planted;
+  longint unsigned                 two_raised;
   scrub_data_case_t                data_cases[3];
   int unsigned                     bit_a;
   int unsigned                     bit_b;
@@ -104,6 +108,7 @@ task automatic test_scrub_findings();
   control   = corner_line(0, base + 24);
   hot       = corner_line(3, base + 40);
   foreach (tag_lines[k]) tag_lines[k] = corner_line(k, tag_set);
+  foreach (two_lines[k]) two_lines[k] = corner_line(k, base + 12);
 
   // Program: every line once, the hot loop, every line again
   program_h = corner_program("scrub_findings");
@@ -111,14 +116,16 @@ task automatic test_scrub_findings();
   corner_words(program_h, neighbour, 0, 8);
   corner_words(program_h, control, 0, 8);
   foreach (tag_lines[k]) corner_words(program_h, tag_lines[k], 0, 8);
+  foreach (two_lines[k]) corner_words(program_h, two_lines[k], 0, 8);
   hot_start = program_h.size();
   model.interval = INTERVAL;
-  corner_loop(program_h, hot, 5 * model.sweep_bound() / 8 + 200);
+  corner_loop(program_h, hot, 7 * model.sweep_bound() / 8 + 200);
   hot_end = program_h.size();
   foreach (data_cases[k]) corner_words(program_h, data_cases[k].line, 0, 8);
   corner_words(program_h, neighbour, 0, 8);
   corner_words(program_h, control, 0, 8);
   foreach (tag_lines[k]) corner_words(program_h, tag_lines[k], 0, 8);
+  foreach (two_lines[k]) corner_words(program_h, two_lines[k], 0, 8);
 
   quiet_traffic();
   corner_background(pair, program_h, 1'b1);
@@ -138,6 +145,34 @@ task automatic test_scrub_findings();
          bit_b,
          data_cases[2].syndrome
          ));
+  end
+
+  // One read with the same bad word in two ways: one finding per way
+  foreach (two_lines[k]) begin
+    two_ways[k] = corner_way_of(pair, two_lines[k]);
+    if (two_ways[k] < 0) fail($sformatf("pair %0d: line %h not resident before its flip", pair,
+                                        two_lines[k]));
+    else corner_flip_word(pair, two_ways[k], two_lines[k] + ADDR_W'(8 * word_index), bit_a);
+  end
+  two_planted = cycle;
+  scrub_wait_event(pair, model.sweep_bound() + 64, two_raised, seen);
+  if (!seen) fail($sformatf("pair %0d: no finding in two ways within one sweep", pair));
+  if (seen && two_raised > model.deadline(two_planted)) fail("two-way flip found after the bound");
+  $display("top_scrub_findings: flip in ways %0d and %0d of row %0d found after %0d cycles", two_ways[0],
+           two_ways[1], row_of(two_lines[0] + ADDR_W'(8 * word_index)), two_raised - two_planted);
+  scrub_take_records(pair, 2, records, "flip in two ways");
+  if (records.size() == 2) begin
+    foreach (records[i]) begin
+      int k;
+      k = (records[i].way == WAY_W'(two_ways[1])) ? 1 : 0;
+      model.check_data(pair, records[i], two_ways[k], two_lines[k] + ADDR_W'(8 * word_index),
+                       "flip in two ways");
+      if (records[i].syndrome !== data_cases[0].syndrome) begin
+        fail($sformatf("syndrome %h in way %0d, %h for the same bit before", records[i].syndrome,
+                       records[i].way, data_cases[0].syndrome));
+      end
+    end
+    if (records[0].way == records[1].way) fail("two findings of one way");
   end
 
   // Tag parity of one of three valid ways
@@ -170,9 +205,10 @@ task automatic test_scrub_findings();
   scrub_expect_reads(pair, neighbour, 0, data_cases[0].planted, cycle, "same set as a finding");
   scrub_expect_reads(pair, control, 0, data_cases[0].planted, cycle, "no flip");
   foreach (tag_lines[k]) scrub_expect_reads(pair, tag_lines[k], 1, tag_planted, cycle, "tag set");
+  foreach (two_lines[k]) scrub_expect_reads(pair, two_lines[k], 1, two_planted, cycle, "two ways");
 
   expected = '{default: 0};
-  expected[EVT_SCRUB_DATA] = 3;
+  expected[EVT_SCRUB_DATA] = 5;
   expected[EVT_SCRUB_TAG] = 1;
   corner_expect_counters(pair, expected);
   scrub_expect_full_bucket(pair, "after the scrub findings");
