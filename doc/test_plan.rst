@@ -104,6 +104,13 @@ Test                                Checks                                      
                                     it, EXOKAY load answers, also from a random initial state
 ``pair_ctrl``                       state sequence and timing against a model of the pair      exists
                                     controller
+``pair_store_buffer_rollback``,     rollback build: restarted loads answered from the replay   exists
+``pair_store_buffer_rollback_2``    slot with data and error flag, diverging loads, commits
+                                    at the slot's PC before the answer, ``irq_defer``
+``pair_ctrl_rollback``,             rollback build against a golden file stub: restore of the  exists
+``pair_ctrl_rollback_2``            reset state, rollback timing, retry limit and window
+                                    (K = 0 included), golden single and double errors, event
+                                    order, HELD, software reset in RESTORE, status pulses
 ``pair_mismatch_timing``            the cycles of section 6.3 of the specification with        exists
                                     nothing to drain
 ``pair_r1_clean_store``             review row R1, a clean store in the cycle after a          exists
@@ -146,8 +153,11 @@ Test                                Checks                                      
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
 ``arbiter_storm``                   all eight slots requested within three cycles, pair 0      exists
                                     demoted
-``arbiter_refill``                  refill timing                                              exists
+``arbiter_refill``                  refill timing, no refill from an overdraw to the pair      exists
+                                    clear
 ``arbiter_reset``                   reset in mid-traffic                                       exists
+``arbiter_proven``                  rule L1, one read in flight for an unproven pair while     exists
+                                    another is proven, proof lost at the pair clear
 ``token_bucket_depth``              review row P8, depth lowered below the spent count and     exists
                                     raised back, against a spent-count model
 ``token_bucket_random``             the same model with random takes, clears, refill periods   exists
@@ -242,13 +252,16 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6, all eight slots requested within three cycles         known issue
+``top_r6_storm``                          R6 under rule L1: no pair prefetches before one of its    exists
+                                          own fills ended clean, and every victim fill within 48
+                                          cycles. The original premise, eight slots within three
+                                          cycles, cannot occur at cold start since L1.
 ``top_s2_device_prefetch``                S2, code in the last line below the device region         exists
 ``top_s5_failed_prefetch_no_token``       S5, failed prefetches far beyond the bucket depth         exists
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``                      targets of 90% and 48 cycles                              known issue
+``top_target_storm``                      targets of 90% and 48 cycles                              exists
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
 ``top_second_error_drain``                corner case 4 in the base build                           planned
@@ -288,6 +301,11 @@ Run                     Checks                                                  
                         and holds its cores in reset, shadow inputs equal the main
                         inputs two cycles late, no drain ends with a token take in
                         flight, the pair clear comes only with RESET
+``store_buffer_``       the rules of ``store_buffer.sby`` in the rollback build,    induction, 4   exists
+``rollback.sby``        and no device read while the replay slot holds a load or
+                        answers one
+``pair_fence_``         the rules of ``pair_fence.sby`` in the rollback build,      induction, 24  exists
+``rollback.sby``        with the golden file's outputs left free
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
@@ -358,18 +376,8 @@ No.  Counterexample                  Stimulus and expected result               
 7  Known Issues
 ===============
 
-The tests below are listed in ``dv/known_fail.list`` as failing today, with
-the reasons given there. They stay in the suite, and ``make test`` reports
-them without failing.
-
-==================================  ======================================================================
-Test                                Reason
-==================================  ======================================================================
-``top_r6_storm``                    victim fills of the cold-start burst take up to 50 cycles against 48,
-                                    because all eight slots request before pair 0 has seen an error
-``top_target_storm``                victim fills of the cold-start burst take 50 to 53 cycles against 48
-                                    (53 also without errors), 43 at most once pair 0 has seen an error
-==================================  ======================================================================
+No test is listed in ``dv/known_fail.list`` today. A test listed there stays
+in the suite, and ``make test`` reports it without failing.
 
 8  Cover Points
 ===============

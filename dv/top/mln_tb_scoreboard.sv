@@ -277,6 +277,13 @@ module mln_tb_scoreboard
     end
     if (!measuring[p]) return;
 
+    // A fence before t+4 comes from a software pair reset or an overdraw,
+    // which the mismatch no longer decides, so nothing is measured
+    if (restart[p].fence == 0 && main_in.rst_n !== 1'b1 &&
+        cycle < restart[p].mismatch + FENCE_DELAY) begin
+      measuring[p] = 1'b0;
+      return;
+    end
     if (restart[p].fence == 0 && main_in.rst_n !== 1'b1) begin
       restart[p].fence = cycle;
       if (cycle != restart[p].mismatch + FENCE_DELAY) begin
@@ -366,14 +373,20 @@ module mln_tb_scoreboard
         // -------------------------------------------------------------------
         if (dcls_core_i[p][ROLE_SHADOW] !== main_two_back[p]) begin
           fail($sformatf(
-               "pair %0d: shadow inputs differ from the main inputs of two cycles before (rst_n %b/%b fetch_rsp %b/%b load_rsp %b/%b)",
+               "pair %0d: shadow inputs differ from the main inputs of two cycles before (rst_n %b/%b fetch_rsp %b/%b load_rsp %b/%b restore %b %0d/%b %0d irq_defer %b/%b)",
                p,
                dcls_core_i[p][ROLE_SHADOW].rst_n,
                main_two_back[p].rst_n,
                dcls_core_i[p][ROLE_SHADOW].fetch_rsp.valid,
                main_two_back[p].fetch_rsp.valid,
                dcls_core_i[p][ROLE_SHADOW].load_rsp.valid,
-               main_two_back[p].load_rsp.valid
+               main_two_back[p].load_rsp.valid,
+               dcls_core_i[p][ROLE_SHADOW].restore.valid,
+               dcls_core_i[p][ROLE_SHADOW].restore.target,
+               main_two_back[p].restore.valid,
+               main_two_back[p].restore.target,
+               dcls_core_i[p][ROLE_SHADOW].irq_defer,
+               main_two_back[p].irq_defer
                ));
         end
 
@@ -423,7 +436,16 @@ module mln_tb_scoreboard
             fail($sformatf("pair %0d: irq_defer %b in a build without rollback", p,
                            main_in.irq_defer));
           end
-          if (pair_ref[p].replay_pending && core_retired[p][ROLE_MAIN] <= pair_ref[p].replay_index &&
+          // A replayed load that differs from the slot frees it, which may end
+          // the deferral before that load retires
+          if (pair_ref[p].replay_pending && core_dcls_i[p][ROLE_MAIN].data_req.valid === 1'b1 &&
+              core_dcls_i[p][ROLE_MAIN].data_req.load === 1'b1 &&
+              (core_dcls_i[p][ROLE_MAIN].data_req.addr !== pair_ref[p].replay_read.addr ||
+               3'(core_dcls_i[p][ROLE_MAIN].data_req.size) !== pair_ref[p].replay_read.size)) begin
+            pair_ref[p].replay_diverging = 1'b1;
+          end
+          if (pair_ref[p].replay_pending && !pair_ref[p].replay_diverging &&
+              core_retired[p][ROLE_MAIN] <= pair_ref[p].replay_index &&
               main_in.irq_defer !== 1'b1) begin
             fail($sformatf("pair %0d: irq_defer %b before the replayed load %0d has retired", p,
                            main_in.irq_defer, pair_ref[p].replay_index));

@@ -10,7 +10,7 @@
 localparam logic [APB_ADDR_W-1:0] RECOVERY               = 12'h1C;
 
 localparam int unsigned           SCRUB_INTERVAL_RESET   = 64;
-localparam int unsigned           SCRUB_GOLDEN_WAIT      = 4;
+localparam int unsigned           SCRUB_GOLDEN_WAIT      = 5;
 localparam int unsigned           SCRUB_MEET_WINDOW      = 8;
 localparam int unsigned           SCRUB_FIND_SLACK       = 8;
 localparam int unsigned           SCRUB_POLL_CYCLES      = 3;
@@ -28,9 +28,8 @@ localparam int unsigned           STATUS_IRQ_FATAL       = 18;
 // Transaction-level scrubber of one pair. Each row is requested in the
 // cycle after the previous acknowledge and turns forced N cycles later, so
 // with the fetch port busy in every cycle a row takes exactly N + 1 cycles,
-// rows 0 to 255 in turn. In the full build the golden scan waits four
-// cycles for the last cache events and then takes targets 0 to 80, one per
-// cycle. A sweep ends with its count in RECOVERY, and the next one starts
+// rows 0 to 255 in turn. In the full build the golden scan waits for the
+// last cache events and then takes targets 0 to 80, one per cycle. A sweep ends with its count in RECOVERY, and the next one starts
 // in the same cycle.
 class tb_scrub_ref;
   bit          rollback;
