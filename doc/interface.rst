@@ -571,9 +571,10 @@ answer from the slot reaches the main core in cycle t+5. A diverging load
 raises its event in t+5 and requests its read from t+5.
 
 The main core's ``irq_defer`` is high while an armed slot holds a load, from
-the second cycle of RESTORE to the cycle in which the slot is freed by the
-load's own commit or by a diverging load. The shadow core sees it two cycles
-later.
+the second cycle of RESTORE to the cycle after the commit of the load's own
+final record. After a diverging load it stays high until the new load, which
+takes the slot when it issues, has committed in the same way. The shadow core
+sees it two cycles later.
 
 A final record with the slot's PC (any final record when the slot has no PC)
 that commits while the armed slot has not yet answered the replayed load, a

@@ -112,6 +112,7 @@ module mln_store_buffer
   mln_replay_slot_t replay_q;
   logic             replay_restart_q;
   logic             replay_answered_q;
+  logic             replay_diverged_q;
 
   // ==========================================================================
   // Handshakes of this cycle
@@ -435,7 +436,21 @@ module mln_store_buffer
     end
   end
 
-  assign sb_core_irq_defer_o = replay_restart_q;
+  // A diverging load is the replayed instruction all the same, so interrupts
+  // stay deferred until the new load that takes the slot commits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_diverged_q <= 1'b0;
+    end else if (!ROLLBACK_EN || ctrl_sb_clear_i) begin
+      replay_diverged_q <= 1'b0;
+    end else if (replay_diverge) begin
+      replay_diverged_q <= 1'b1;
+    end else if (replay_free || ctrl_sb_restore_i) begin
+      replay_diverged_q <= 1'b0;
+    end
+  end
+
+  assign sb_core_irq_defer_o = replay_restart_q || replay_diverged_q;
 
   // ==========================================================================
   // Events

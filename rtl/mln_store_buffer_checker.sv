@@ -275,8 +275,8 @@ module mln_store_buffer_checker
     else $error("device load granted while the replay slot answers it");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sb_core_irq_defer_o |-> replay_valid)
-    else $error("interrupts deferred with the replay slot empty");
+      replay_restart_q |-> replay_valid)
+    else $error("replay slot armed while empty");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       replay_answered_q |-> replay_restart_q)

@@ -136,6 +136,7 @@ module mln_store_buffer_tb
     logic [XLEN-1:0]   data;
     bit                restart;
     bit                replayed;
+    bit                diverged;
   } replay_model_t;
 
   replay_model_t            slot;
@@ -477,8 +478,9 @@ module mln_store_buffer_tb
       fail($sformatf("event %p, expected %p", event_out, expected_event));
     if (replay_fault !== expect_fault)
       fail($sformatf("replay fault %0b, expected %0b", replay_fault, expect_fault));
-    if (irq_defer !== (ROLLBACK_EN && slot.restart))
-      fail($sformatf("irq_defer %0b, expected %0b", irq_defer, ROLLBACK_EN && slot.restart));
+    if (irq_defer !== (ROLLBACK_EN && (slot.restart || slot.diverged)))
+      fail($sformatf("irq_defer %0b, expected %0b", irq_defer,
+                     ROLLBACK_EN && (slot.restart || slot.diverged)));
     if (model.size() == SB_DEPTH) full_cycles++;
 
     if (u_dut.replay_q.valid !== slot.valid) begin
@@ -598,6 +600,7 @@ module mln_store_buffer_tb
       expected_event.addr  = model[0].addr;
       slot.valid           = 1'b0;
       slot.restart         = 1'b0;
+      slot.diverged        = 1'b1;
       replay_diverges++;
     end
 
@@ -641,23 +644,26 @@ module mln_store_buffer_tb
       if (expect_fault) begin
         replay_faults++;
       end else if (commit_at_slot && !(grant_fire && expect_rd)) begin
-        slot.valid   = 1'b0;
-        slot.restart = 1'b0;
+        slot.valid    = 1'b0;
+        slot.restart  = 1'b0;
+        slot.diverged = 1'b0;
         slots_freed++;
       end
       pc_known = 1'b1;
       next_pc  = retire.next_pc;
     end
 
+    if (restore) slot.diverged = 1'b0;
     if (restore && slot.valid) begin
       slot.restart  = 1'b1;
       slot.replayed = 1'b0;
     end
 
     if (clear) begin
-      slot.valid   = 1'b0;
-      slot.restart = 1'b0;
-      pc_known     = 1'b0;
+      slot.valid    = 1'b0;
+      slot.restart  = 1'b0;
+      slot.diverged = 1'b0;
+      pc_known      = 1'b0;
     end
 
     if (mismatch_now) begin
@@ -710,6 +716,7 @@ module mln_store_buffer_tb
     restore                 = 1'b0;
     slot.restart            = 1'b0;
     slot.replayed           = 1'b0;
+    slot.diverged           = 1'b0;
     expected_event          = '0;
     phase                   = CTRL_RUN;
     force_load_behind_store = 1'b0;

@@ -170,7 +170,7 @@ module mln_store_buffer_props
         assert (ROLLBACK_EN && replay_valid);
       end
       if (sb_core_irq_defer_o) begin
-        assert (replay_restart_q);
+        assert (ROLLBACK_EN);
       end
 
       // No bus read while the slot holds a load, and none for a load that
