@@ -570,8 +570,8 @@ For a load accepted in cycle t whose older stores have all been answered, the
 answer from the slot reaches the main core in cycle t+5. A diverging load
 raises its event in t+5 and requests its read from t+5.
 
-The main core's ``irq_defer`` is high while an armed slot holds a load, from
-the second cycle of RESTORE to the cycle after the commit of the load's own
+The main core's ``irq_defer`` rises in the second cycle of RESTORE when the
+slot holds a load, and falls in the cycle after the compare of the load's own
 final record. After a diverging load it stays high until the new load, which
 takes the slot when it issues, has committed in the same way. The shadow core
 sees it two cycles later.
