@@ -56,12 +56,14 @@ module mln_dcls_top
 
   logic rst_sync_n;
   logic reset_ready;
+  logic reset_pair_ready;
 
   mln_reset_sync u_reset_sync (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .rst_no  (rst_sync_n),
-    .ready_o (reset_ready)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rst_no        (rst_sync_n),
+    .ready_o       (reset_ready),
+    .ready_pairs_o (reset_pair_ready)
   );
 
   // ==========================================================================
@@ -106,6 +108,7 @@ module mln_dcls_top
     ) u_pair (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
+      .reset_pair_ready_i    (reset_pair_ready),
       .boot_addr_i           (boot_addr_i[p]),
       .core_pair_i           (core_dcls_i[p]),
       .pair_core_o           (dcls_core_o[p]),

@@ -11,6 +11,7 @@ module mln_icache
     input  logic                            clk_i,
     /* verilator lint_off SYNCASYNCNET */
     input  logic                            rst_ni,
+    input  logic                            reset_icache_ready_i,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            ctrl_icache_run_i,
     input  logic                            ctrl_icache_block_i,
@@ -204,11 +205,13 @@ module mln_icache
     end
   end
 
-  // The reset input gates the handshakes, so nothing is accepted during reset
-  // and a fetch presented across it is accepted in the first cycle after.
+  // The ready copy of the reset gates the handshakes, so nothing is accepted
+  // during reset and a fetch presented across it is accepted in the first
+  // cycle after. It is a flop of its own, so the reset net drives resets
+  // only and its buffer tree stays off the array enables.
   // A scrubber read, forced or not, waits while its events would find the
   // event queue full.
-  assign scrub_valid       = rst_ni && scrub_icache_req_i.valid && scrub_ready;
+  assign scrub_valid       = reset_icache_ready_i && scrub_icache_req_i.valid && scrub_ready;
   assign scrub_forced      = scrub_valid && scrub_icache_req_i.forced;
 
   // Held forced read
@@ -231,7 +234,7 @@ module mln_icache
   end
 
   assign write_go       = !scrub_forced_read && row_pending_any;
-  assign array_free     = rst_ni && !scrub_forced_read && !row_pending_any;
+  assign array_free     = reset_icache_ready_i && !scrub_forced_read && !row_pending_any;
   assign lookup_open    = array_free && ctrl_icache_run_i;
   assign pipe_open      = lookup_open && !kill;
   assign probe_go       = pipe_open && probe_valid_q;

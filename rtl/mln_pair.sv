@@ -11,6 +11,7 @@ module mln_pair
 ) (
   input logic clk_i,
   input logic rst_ni,
+  input logic reset_pair_ready_i,
 
   // Reset vector, read by the golden file only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -311,6 +312,7 @@ module mln_pair
     .icache_arb_rd_req_o     (icache_arb_rd_req),
     .arb_icache_grant_i      (arb_pair_grant_i[FILL_SLOTS-1:0]),
     .arb_icache_proven_i     (arb_pair_proven_i),
+    .reset_icache_ready_i    (reset_pair_ready_i),
     .axi_icache_rd_rsp_i     (axi_pair_rd_rsp_i),
     .icache_arb_token_take_o (pair_arb_token_take_o),
     .scrub_icache_req_i      (scrub_icache_req),

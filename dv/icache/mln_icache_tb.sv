@@ -55,6 +55,7 @@ module mln_icache_tb;
       .icache_arb_rd_req_o     (icache_arb_rd_req),
       .arb_icache_grant_i      (arb_icache_grant),
       .arb_icache_proven_i     (1'b1),
+      .reset_icache_ready_i    (rst_n),
       .axi_icache_rd_rsp_i     (axi_icache_rd_rsp),
       .icache_arb_token_take_o (icache_arb_token_take),
       .scrub_icache_req_i      (scrub_icache_req),

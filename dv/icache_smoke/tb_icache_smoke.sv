@@ -66,6 +66,7 @@ module tb_icache_smoke;
       .icache_arb_rd_req_o     (rd_req),
       .arb_icache_grant_i      (grant),
       .arb_icache_proven_i     (1'b1),
+      .reset_icache_ready_i    (rst_n),
       .axi_icache_rd_rsp_i     (rd_rsp),
       .icache_arb_token_take_o (token_take),
       .scrub_icache_req_i      (scrub_req),

@@ -72,6 +72,7 @@ module mln_pair_tb;
     .pair_arb_rd_req_o    (rd_req),
     .arb_pair_grant_i     (grant),
     .arb_pair_proven_i    (1'b1),
+    .reset_pair_ready_i   (rst_n),
     .axi_pair_rd_rsp_i    (rd_rsp),
     .pair_arb_token_take_o(token_take),
     .arb_pair_overdraw_i  (overdraw),

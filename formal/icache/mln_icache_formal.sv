@@ -52,6 +52,7 @@ module mln_icache_formal
       .icache_arb_rd_req_o     (icache_arb_rd_req),
       .arb_icache_grant_i      (arb_icache_grant_i),
       .arb_icache_proven_i     (arb_icache_proven_i),
+      .reset_icache_ready_i    (rst_ni),
       .axi_icache_rd_rsp_i     (axi_icache_rd_rsp_i),
       .icache_arb_token_take_o (icache_arb_token_take),
       .scrub_icache_req_i      (scrub_icache_req_i),

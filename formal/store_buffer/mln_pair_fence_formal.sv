@@ -54,6 +54,7 @@ module mln_pair_fence_formal
     .pair_arb_rd_req_o    (pair_arb_rd_req),
     .arb_pair_grant_i     (arb_pair_grant_i),
     .arb_pair_proven_i    (arb_pair_proven_i),
+    .reset_pair_ready_i   (rst_ni),
     .axi_pair_rd_rsp_i    (axi_pair_rd_rsp_i),
     .pair_arb_token_take_o(pair_arb_token_take),
     .arb_pair_overdraw_i  (arb_pair_overdraw_i),
