@@ -249,7 +249,9 @@ Test                                      Checks                                
                                           own fills ended clean, and every victim fill within 48
                                           cycles. The original premise, eight slots within three
                                           cycles, cannot occur at cold start since L1.
-``top_s2_device_prefetch``                S2, code in the last line below the device region         exists
+``top_s2_device_prefetch``                S2, code in the last line below the device region. A      exists
+                                          loop in an unrelated line proves the pair first, because
+                                          an unproven pair makes no prefetch since L1.
 ``top_s5_failed_prefetch_no_token``       S5, failed prefetches far beyond the bucket depth         exists
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists

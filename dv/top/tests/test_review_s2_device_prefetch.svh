@@ -2,12 +2,16 @@
 // test_review_s2_device_prefetch.svh : code in the last line below the device region
 // ============================================================================
 
-// Builds a program that loops in a normal line, then runs through the last
-// line below the region into its first word
+// Builds a program that loops in an unrelated line, then in a normal line,
+// then runs through the last line below the region into its first word.
+// The first loop proves the pair with a clean fill, because an unproven
+// pair makes no prefetch (rule L1), and the next line of the normal line
+// must be prefetched.
 function automatic mln_tb_program corner_edge_program(string name, logic [ADDR_W-1:0] normal,
                                                       logic [ADDR_W-1:0] region);
   mln_tb_program program_h;
   program_h = corner_program(name);
+  corner_loop(program_h, normal - 40'h1000, 4);
   corner_loop(program_h, normal, 5);
   corner_loop(program_h, region - CORNER_LINE_BYTES, 3);
   corner_alu(program_h, region);
