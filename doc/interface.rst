@@ -570,10 +570,11 @@ For a load accepted in cycle t whose older stores have all been answered, the
 answer from the slot reaches the main core in cycle t+5. A diverging load
 raises its event in t+5 and requests its read from t+5.
 
-The main core's ``irq_defer`` is high while an armed slot holds a load, from
-the second cycle of RESTORE to the cycle in which the slot is freed by the
-load's own commit or by a diverging load. The shadow core sees it two cycles
-later.
+The main core's ``irq_defer`` rises in the second cycle of RESTORE when the
+slot holds a load, and falls in the cycle after the compare of the load's own
+final record. After a diverging load it stays high until the new load, which
+takes the slot when it issues, has committed in the same way. The shadow core
+sees it two cycles later.
 
 A final record with the slot's PC (any final record when the slot has no PC)
 that commits while the armed slot has not yet answered the replayed load, a
@@ -942,10 +943,11 @@ Data bit  Column
 Every odd-weight syndrome of the delta is a single error, and a nonzero
 even-weight syndrome is a double error. A count rewrites the delta and a fold
 rewrites the base, and a single-bit error in the rewritten word is corrected
-there. Its syndrome is held and reported once, by the next restore word or
-scrub read of target 80, as a single error. A double error is written back
-with check bits 0 and 1 inverted, so the word still decodes as a double
-error. For target 80 the error report and the scrub event carry the base
+there. Unless a restore word or scrub read of target 80 has already reported
+that error, its syndrome is held and reported once, as a single error, by the
+next such read. One upset is therefore reported once. A double error is
+written back with check bits 0 and 1 inverted, so the word still decodes as a
+double error. For target 80 the error report and the scrub event carry the base
 syndrome, else the delta syndrome in bits [3:0], else a held syndrome. A
 double error in either word makes target 80 uncorrectable.
 
@@ -972,7 +974,9 @@ low, no initialisation runs and no initialisation pulse is present. The golden
 file takes one request per cycle and raises at most one event per cycle. A
 word with a single-bit error raises ``EVT_GOLDEN_SINGLE`` and is written back
 corrected. A double-bit error raises ``EVT_GOLDEN_DOUBLE`` and sets the
-unusable flag until the next initialisation. The event carries the syndrome
+unusable flag until the next initialisation. The word keeps its error, so
+every later scrub read of it raises ``EVT_GOLDEN_DOUBLE`` again, once per
+sweep. The event carries the syndrome
 and the target in its set field, with all other fields zero.
 
 The write-back of a word is cancelled when a committed record writes that word
@@ -1229,7 +1233,8 @@ invalidates them together and raises their events one per cycle. A read is
 acknowledged only while the cache can hold the findings of every read still
 in flight, four at most, so no finding is lost. A golden state marked
 unusable stays so until a block or pair reset, and the next mismatch ends in
-HELD.
+HELD. A golden word with a double-bit error is reported again by every sweep
+until that reset (section 6.6.4).
 
 Cache and golden findings share event source 4. The scrubber forwards each
 finding in the cycle in which it arrives, without a buffer, and the two kinds
