@@ -276,8 +276,38 @@ Test                                      Checks                                
 ``top_replay_after_multi_record``         counterexample 5                                          rollback
 ``top_second_error_rollback``             corner case 4 in the rollback build                       rollback
 ``top_target_restart_120``                target of 120 cycles                                      rollback
-``top_scrub_same_set``                    corner case 6 at the top                                  scrubber
-``top_scrub_sweep_busy``                  R9, sweep time with the fetch port busy                   scrubber
+``top_scrub_sweep_busy``,                 R9, sweep time with the fetch port busy in every cycle    exists
+``top_scrub_sweep_busy_full``             and with fills in flight, at N = 64 and 1, against the
+                                          times of the specification, and at most N fetches
+                                          accepted back to back outside the golden scan
+``top_scrub_same_set``,                   corner case 6 at the top: a forced read against a fetch   exists
+``top_scrub_same_set_full``               of the same set, for a clean set, a data error and a tag
+                                          error, each with and without a refill of the set in
+                                          flight, one report each and no token for a scrub finding
+``top_scrub_findings``,                   flips in lines that no fetch touches, also in two ways    exists
+``top_scrub_findings_full``               of one row: found within one sweep, record fields, the
+                                          line or set invalidated and fetched again, no token
+``top_scrub_reset``,                      block reset and six pair resets in mid-sweep at N = 1,    exists
+``top_scrub_reset_full``                  an access in the first cycle after each, the sweep count
+                                          kept by a pair reset and the next sweep within its time
+``top_scrub_golden_single``               golden single flips corrected by the scrubber, no second  exists
+                                          report and the logged state at the rollback after each
+``top_scrub_golden_double``               golden double flip: unusable, ``irq_fatal_o``, HELD at    exists
+                                          the next mismatch, usable again after a pair reset
+``top_scrub_golden_race``                 commits to a scrubbed golden word at chosen distances     exists
+                                          from its read, the commit wins and the restore holds it
+``top_scrub_restart_120``                 rollbacks at every phase of the sweep at N = 1, restart   exists
+                                          within 120 cycles while the golden scan pauses
+``top_program_all_<build>``,              four-build matrix: the program, random initial state,     exists
+``top_program_all_quiet_<build>``,        pair reset, fill error, bit-flip, tag parity and target
+``top_random_init_<build>``,              tests rerun with build rollback, scrubber and full. The
+``top_reset_pair_<build>``,               scrubber builds run ``scrub_bitflip`` and
+``top_fill_error_<build>``,               ``scrub_hit_latency``, which accept a finding by the
+``top_bitflip_<build>``,                  scrubber and the one-cycle gap of a forced read.
+``top_target_hit_latency_<build>``,       ``top_s6_tag_parity_token`` runs in the rollback build
+``top_target_corrected_32_<build>``,      only, since the scrubber may find its flips first.
+``top_tag_parity_other_way_<build>``,
+``top_s6_tag_parity_token_rollback``
 ========================================  ========================================================  ========
 
 4  Proofs and Models
@@ -336,7 +366,7 @@ No.  Corner case                             Tests
 5    refetch that returns SLVERR or bad      ``icache_refetch_slverr``, ``icache_refetch_bad_again``,
      data again                              ``top_refetch_slverr``, ``top_refetch_bad_again``
 6    scrubber and fetch on the same set in   ``icache_scrub`` and ``icache_scrub_then_fetch_tag``,
-     the same cycle                          ``top_scrub_same_set`` (scrubber)
+     the same cycle                          ``top_scrub_same_set``, ``top_scrub_same_set_full``
 ===  ======================================  ==========================================================
 
 6  Model Counterexamples
