@@ -1,67 +1,96 @@
 ..
    ============================================================================
-   known_issues.rst : failing tests, missed targets and parts not built
+   known_issues.rst : missed targets, steps not run and weaknesses
    ============================================================================
 
 ========================
 Melun-DCLS Known Issues
 ========================
 
-1  Parts not built
-==================
+1  Steps Not Run
+================
 
-The block ships the build without rollback and scrubber. The parts below are
-specified in the interface specification but have no RTL yet. The table lists
-them with the requirement they leave open.
+Every part of the specification is built, in all four builds. The release
+steps below were not run, so the block is not ready for tape-out. The table
+lists them with the requirement they leave open.
 
 =====================================  ============================================================
-Part                                   Open requirement
+Step                                   Open requirement
 =====================================  ============================================================
-Golden register file and rollback      restore of both cores to the last compared retire, retry
-controller                             limit of three and HELD, golden file initialisation after
-                                       every reset, replay of device loads from the replay slot;
-                                       the restart target of 120 cycles is not measured
-Background scrubber                    sweep of the cache arrays and the golden file; the sweep
-                                       bound is not measured
-Build parameters                       ``ROLLBACK_EN`` and ``SCRUBBER_EN`` do not exist yet, so only
-                                       one build is linted, elaborated and tested
-Layout and sign-off                    ``make pnr``, equivalence of the routed netlist and the
-                                       gate-level test from X have not been run
-Coverage in CI                         ``make coverage`` passes but is not run by ``make ci`` until
-                                       the golden file and the scrubber run at the top level
+Layout                                 ``make pnr`` does not exist yet. Routing of the block at
+                                       575 MHz at the slow and fast corners, with no DRC
+                                       violation and no negative setup or hold slack, is
+                                       unchecked.
+Routed-netlist equivalence             not run, since there is no routed netlist
+Gate-level test from X                 the synthesized netlist has not been simulated
+Formal proof of the golden file and    the golden file and the scrubber are checked by
+the scrubber                           concurrent assertions in simulation only
 =====================================  ============================================================
 
-2  Failing tests
+2  Failing Tests
 ================
 
 No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
 empty. The runner reads that file, reports the tests listed in it as known
 issues and does not fail the run on them.
 
-3  Missed targets
+3  Missed Targets
 =================
 
-Every target of the requirements that a test measures is met. The victim fill
-latency in the pair 0 storm was the last one missed. It is met since rule L1
-of the design review, which keeps unproven pairs from prefetching (section
-7.3 of the specification). Over six seeds the cold-start fills take at most
-37 cycles and the fills after pair 0's first error at most 48, with victim
-throughput of 99.0% or more.
+The table lists each target of the requirements that is missed, with the best
+figure and the make target that measured it.
 
-4  Weaknesses found by review
-=============================
+=======================================  ===========  ========================================  ===============
+Target                                   Requirement  Best figure                               Measured by
+=======================================  ===========  ========================================  ===============
+Clock of the full build at the slow      575 MHz      SYNTH_KNOWN                               ``make synth``
+corner
+=======================================  ===========  ========================================  ===============
 
-The points below were found by reading the RTL or the synthesis reports. They
-were not reproduced as a failing test, or concern the layout, which was not
-run. The table introduces each with its detail.
+Two rounds of RTL changes were made for the clock (section 5 of the synthesis
+notes in ``syn/README.rst``): the arbiter's choice is worked out ahead of the
+requests, the cache takes its out-of-reset term from a flop instead of the
+reset net, the golden file's scrub write-back and read stage were shortened,
+the replay slot payload left the grant path, and the APB read data is one
+table lookup. The full build still misses the clock, and several thousand
+endpoints hold less than 10% of the period, which the layout would lose. The
+base build meets 575 MHz in synthesis.
+
+4  Weaknesses
+=============
+
+The points below were found by a review, a verifier or a probe. They are not
+reproduced as a failing test, or they concern figures that meet their target
+with little margin. The table introduces each with its detail.
 
 =========================================  ================================================================
 Point                                      Detail
 =========================================  ================================================================
-Scrub port timing                          The cache's scrub port is tied off in this build, so synthesis
-                                           removes its logic. Synthesized alone with the top-level port
-                                           budget, the cache misses 575 MHz by about 150 ps on the path from
-                                           the scrub request input. The scrubber must drive it from a flop.
-Synthesis variation                        Worst setup slack moves by up to 100 ps between runs of nearly
-                                           the same RTL. Several paths hold less than 50 ps.
+Victim fill latency margin                 In the pair 0 storm the fills after pair 0's first error take
+                                           up to 48 cycles on two of six seeds, exactly the requirement's
+                                           figure. Any added fill cycle breaks the target.
+Restart under backpressure                 The restart figure of section 14 excludes DRAIN cycles with an
+                                           AXI read or write outstanding, but not cycles in which the
+                                           pair's verified stores wait for AW behind other pairs' writes.
+                                           Under the random backpressure of the program tests the figure
+                                           reached 139 cycles early in a run. Without backpressure, as
+                                           section 14 measures it, the worst is 93.
+Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
+                                           word stays until a commit rewrites the word, and every restore
+                                           reports it again.
+Golden double errors with the scrubber     A golden word with a double-bit error raises
+                                           ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
+Scrub sweep bound                          The bound's allowance of one cycle for each cache scrub event
+                                           holds because the cache refuses a scrub read only while one of
+                                           its findings is queued. This is a property of the cache, not a
+                                           rule at its scrub port.
+Synthesis variation                        Worst setup slack moves by more than 100 ps between runs of
+                                           nearly the same RTL.
+Synthesis endpoint report                  The synthesis script reports at most 500 endpoints, so the
+                                           count of endpoints below a slack bound was taken from a longer
+                                           report run outside the repository.
+Calibrated corner tests                    ``top_scrub_same_set`` (tag-error meeting) and
+                                           ``top_scrub_golden_race`` find their meeting cycle at run time.
+                                           A change of pipeline timing can stop them reaching their case.
+                                           They then fail, they do not pass silently.
 =========================================  ================================================================
