@@ -267,14 +267,52 @@ Test                                      Checks                                
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
 ``top_second_error_drain``                corner case 4 in the base build                           planned
-``top_r4_third_record_mismatch``          R4                                                        planned
 ``top_store_buffer_full``                 S1, counterexample 6                                      planned
 ``top_mismatch_restart_clean``            counterexample 7                                          planned
-``top_r5_golden_double_restore``          R5                                                        rollback
-``top_rollback_after_reset``              S3                                                        rollback
-``top_replay_trap_at_load``               S4, counterexample 4                                      rollback
-``top_replay_after_multi_record``         counterexample 5                                          rollback
-``top_second_error_rollback``             corner case 4 in the rollback build                       rollback
+``top_rbreview_r3_replay_slverr``         R3, counterexample 3: a device load answered SLVERR and   exists
+                                          a fetch mismatch while it is on the bus. The replay is
+                                          answered from the slot with the error flag, with one bus
+                                          read and one ``EVT_LOAD_ERROR`` in all.
+``top_rbreview_r4_third_record``          R4, a mismatch on the third record of a four-record       exists
+                                          trap. The trap's records reach the verified stream once
+                                          and in order after the restart, and the CSR slots are
+                                          restored.
+``top_rbreview_r5_golden_double``,        R5, a double-bit flip in a CSR slot word as the restore   exists
+``top_rbreview_r5_golden_double_full``    starts. The stream stops before that word and the pair
+                                          ends in HELD with ``EVT_GOLDEN_DOUBLE`` and
+                                          ``EVT_HELD``. After a pair reset both cores start at
+                                          the boot address with the reset state.
+``top_rbreview_r8_retire_count``,         R8, four rollbacks after back-to-back commits, one in     exists
+``top_rbreview_r8_retire_count_full``     each phase of the fold. The restored count equals the
+                                          records committed, and single flips in the base word
+                                          and the delta are corrected with one
+                                          ``EVT_GOLDEN_SINGLE`` each.
+``top_rbreview_s3_reset_state``           S3, a mismatch on the first record after a block reset    exists
+                                          and after a pair reset with a new boot address restores
+                                          the reset state, and one a few records later the logged
+                                          state.
+``top_rbreview_s4_replay_slot``           S4, two rollbacks to one device load. Both replays are    exists
+                                          answered from the slot, which only the load's commit
+                                          frees. ``irq_defer`` is low in the first run, high in
+                                          each replay and low from t+4 after the load's record.
+``top_rbreview_s4_trap_at_load``          S4, counterexample 4: after a rollback to a device load   exists
+                                          its fetch fails and the core traps at its PC. The pair
+                                          ends in HELD with one bus read.
+``top_rbreview_replay_multi_record``      counterexample 5, a device load issued while the four     exists
+                                          records before it still leave the commit queue, one bus
+                                          read after a rollback
+``top_rbreview_replay_diverge``           replayed device loads with a new address and with a new   exists
+                                          size. ``EVT_REPLAY_DIVERGE`` carries the new address,
+                                          and each new load is read once.
+``top_rbreview_write_burst``              corner case 3 in the rollback build: stores before the    exists
+                                          faulty one written once before the restart, none after
+                                          it before its re-execution, then each once
+``top_rbreview_second_<kind>_<state>``    corner case 4 in the rollback build, a second mismatch,   exists
+                                          golden single or double flip or fill error in DRAIN or
+                                          RESTORE. One ``EVT_MISMATCH``, a corrected word with its
+                                          event, HELD for a double flip, and a failed fill that
+                                          ends inside the drain. The golden flips in DRAIN also
+                                          run in the full build (``_full``).
 ``top_target_restart_120``                target of 120 cycles                                      rollback
 ``top_scrub_sweep_busy``,                 R9, sweep time with the fetch port busy in every cycle    exists
 ``top_scrub_sweep_busy_full``             and with fills in flight, at N = 64 and 1, against the
@@ -360,9 +398,9 @@ No.  Corner case                             Tests
                                              ``top_fill_error_second_fetch``
 3    mismatch in the middle of a write       ``top_mismatch_write_burst``, with verified stores held on
      burst                                   AW and W by backpressure when the mismatch latches, each
-                                             written once
+                                             written once, ``top_rbreview_write_burst``
 4    second error during rollback            ``message.m``, ``top_second_error_drain`` (planned),
-                                             ``top_second_error_rollback`` (rollback)
+                                             ``top_rbreview_second_<kind>_<state>``
 5    refetch that returns SLVERR or bad      ``icache_refetch_slverr``, ``icache_refetch_bad_again``,
      data again                              ``top_refetch_slverr``, ``top_refetch_bad_again``
 6    scrubber and fetch on the same set in   ``icache_scrub`` and ``icache_scrub_then_fetch_tag``,
@@ -385,15 +423,15 @@ No.  Counterexample                  Stimulus and expected result               
      that needs RUN                  device load behind it is verified, then a shadow  ``top_r2_fence_device_load``
                                      fault on the fetch channel. The pair drains,
                                      restarts and reads the device once per run.
-3    replay without the error        device load answered with SLVERR, mismatch        ``top_r3_device_load_slverr`` (replay
-     status                          before its record commits, the replayed load is   part in the rollback build)
+3    replay without the error        device load answered with SLVERR, mismatch        ``top_r3_device_load_slverr``,
+     status                          before its record commits, the replayed load is   ``top_rbreview_r3_replay_slverr``
                                      flagged and not read again
-4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_replay_trap_at_load`` (rollback)
+4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_rbreview_s4_trap_at_load``
      the slot                        fetch error at the load's PC after the restore.
                                      The pair ends in HELD with one bus read.
 5    slot records a stale PC         two-record instruction whose final record goes    ``pair_replay_slot_pc`` (planned),
-                                     with a device load, older stores answered at      ``top_replay_after_multi_record``
-                                     once. The slot holds the load's PC, and a         (rollback)
+                                     with a device load, older stores answered at      ``top_rbreview_replay_multi_record``
+                                     once. The slot holds the load's PC, and a
                                      mismatch before the load's record commits gives
                                      one bus read.
 6    store waiting for a full        three back-to-back stores, the L2 holds the       ``pair_store_full_stall``,
