@@ -23,8 +23,7 @@ specification.
 The tests, proofs (``.sby``) and protocol models (``.m``) named in the last
 column are those of the test plan. A test marked *planned* does not exist yet,
 and one marked *known issue* fails today for the reason given in the test
-plan. *Rollback build* and *scrubber build* mark a part that is not built
-yet.
+plan.
 
 2  First Review
 ===============
@@ -46,15 +45,15 @@ R2    A verified device load waits behind a store's   high      At the fence, un
       and verified stores not yet on AW hang the                queue. Verified stores keep issuing in DRAIN.   ``top_r2_fence_device_load``,
       same way.                                                                                                 ``top_r2_fence_fill_waiting``
 R3    A device load returns SLVERR, and a rollback    medium    The replay slot keeps the response status and   ``message.m``,
-      replays it from the replay slot without the               replays it.                                     ``top_r3_device_load_slverr`` (base build
-      error flag, so the re-execution takes another                                                             part), replay from the slot not built
-      path.                                                                                                     (rollback build)
+      replays it from the replay slot without the               replays it.                                     ``top_r3_device_load_slverr``,
+      error flag, so the re-execution takes another                                                             ``top_rbreview_r3_replay_slverr``
+      path.
 R4    A trap sends four records. Records 1 and 2      medium    The verified retire output is driven from the   ``pair_r4_cut_record``,
       compare clean and leave on the verified                   commit queue, so an instruction's records       ``pair_commit_queue``,
-      output, record 3 mismatches, and after the                leave only after its final record is            ``top_r4_third_record_mismatch`` (planned)
+      output, record 3 mismatches, and after the                leave only after its final record is            ``top_rbreview_r4_third_record``
       rollback the output reads 1, 2, 1, 2, 3, 4.               compared.
-R5    A restore is cut off after 40 words by a        medium    The restore port has a final flag. A core       rollback build
-      golden double-bit error (HELD). After a                   applies restored words only on the final word,
+R5    A restore is cut off after 40 words by a        medium    The restore port has a final flag. A core       ``top_rbreview_r5_golden_double``,
+      golden double-bit error (HELD). After a                   applies restored words only on the final word,  ``top_rbreview_r5_golden_double_full``
       software pair reset the cores start at the                and otherwise takes a full reset.
       restored PC with half their registers
       restored.
@@ -73,12 +72,13 @@ R7    Weights 4, 1, 1, 1. Pair 0 takes three grants   high      Earliest-deadlin
       All three reach the limit at once, and two of             it keeps every waiting pair within the bound.
       them wait five and six grants.
 R8    The retire count is a SECDED word updated       high      A SECDED base word plus a small coded delta,    ``golden_burst``, ``golden_count_carry``,
-      every cycle. Correct, increment and encode in             folded into the base by a pipelined step every  ``golden_flips`` (rollback build)
-      one cycle take about 2.4 ns against 1.739 ns.             four commits. A restore waits for the fold.
-R9    With the fetch port busy every cycle, a forced  medium    A fill slot buffers one row, so the forced      ``icache_forced_scrub`` (row buffer, known
-      scrub cycle that meets a fill row write costs             scrub cycle always wins. The bound becomes      issue), sweep and restart not built
-      N + 2 cycles, so the sweep bound is wrong. A              256 x (N + 1) + 81 plus pipeline depth, and     (scrubber build)
-      golden scan that competes with the restore                the golden scan pauses during RESTORE.
+      every cycle. Correct, increment and encode in             folded into the base by a pipelined step every  ``golden_flips``,
+      one cycle take about 2.4 ns against 1.739 ns.             four commits. A restore waits for the fold.     ``top_rbreview_r8_retire_count``,
+                                                                                                                ``top_rbreview_r8_retire_count_full``
+R9    With the fetch port busy every cycle, a forced  medium    A fill slot buffers one row, so the forced      ``icache_forced_scrub``, ``scrubber_busy``,
+      scrub cycle that meets a fill row write costs             scrub cycle always wins. The bound becomes      ``top_scrub_sweep_busy``,
+      N + 2 cycles, so the sweep bound is wrong. A              256 x (N + 1) + 81 plus pipeline depth, and     ``top_scrub_sweep_busy_full``,
+      golden scan that competes with the restore                the golden scan pauses during RESTORE.          ``top_scrub_restart_120``
       stretches the restart to about 160 cycles.
 ====  ==============================================  ========  ==============================================  ============================================
 
@@ -99,12 +99,12 @@ S2    Fills and prefetches are not verified, so a     high      Every fill and p
       reads device registers.                                   requested. A demand fetch there is answered     ``top_s2_device_prefetch``
                                                                 with the error flag, and a prefetch there is
                                                                 dropped.
-S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   ``golden_init``, ``golden_reset``
-      restores stale or undefined golden state.                 values after every reset, and the pair stays    (rollback build)
+S3    A rollback soon after a block or pair reset     medium    The golden file is written with defined reset   ``golden_init``, ``golden_reset``,
+      restores stale or undefined golden state.                 values after every reset, and the pair stays    ``top_rbreview_s3_reset_state``
                                                                 in reset until that is done.
-S4    A trap after a rollback commits at the device   high      The slot is freed only by a committed record    ``message.m``, ``top_replay_trap_at_load``
-      load's PC and frees the replay slot, so the               with the load's PC. The core defers interrupts  (rollback build)
-      load is read again.                                       until the replayed load retires, and a fetch
+S4    A trap after a rollback commits at the device   high      The slot is freed only by a committed record    ``message.m``,
+      load's PC and frees the replay slot, so the               with the load's PC. The core defers interrupts  ``top_rbreview_s4_replay_slot``,
+      load is read again.                                       until the replayed load retires, and a fetch    ``top_rbreview_s4_trap_at_load``
                                                                 error that commits at that PC first ends in
                                                                 HELD.
 S5    Failed prefetches take tokens, so a healthy     medium    A failed prefetch raises its event only. It     ``icache_fill_errors``,
