@@ -450,6 +450,10 @@ module mln_tb_scoreboard
             fail($sformatf("pair %0d: irq_defer %b before the replayed load %0d has retired", p,
                            main_in.irq_defer, pair_ref[p].replay_index));
           end
+          if (ROLLBACK_EN && !pair_ref[p].replay_pending && main_in.irq_defer !== 1'b0) begin
+            fail($sformatf("pair %0d: irq_defer %b with no load held for a replay", p,
+                           main_in.irq_defer));
+          end
         end
 
         // -------------------------------------------------------------------
