@@ -546,7 +546,7 @@ package mln_tb_pkg;
     // Device load read before a rollback and not committed, which the
     // replay slot holds
     bit              replay_pending;
-    bit              replay_diverging;
+    bit              replay_replaced;
     int unsigned     replay_index;
     mln_axi_ax_t     replay_read;
     mln_axi_ax_t     last_read;
@@ -616,7 +616,7 @@ package mln_tb_pkg;
              store_records
              ));
       end
-      replay_diverging = 1'b0;
+      replay_replaced = 1'b0;
       if (loads_read == load_records + 1) begin
         replay_pending = 1'b1;
         replays++;
@@ -766,12 +766,13 @@ package mln_tb_pkg;
       ordinal = loads_read;
 
       // A replayed load whose record now differs from the read held in the
-      // slot is read anew, and the old read is no longer owed
-      if (running && replay_pending) begin
+      // slot is read anew, and the old read is no longer owed. The new load
+      // takes the slot until it commits.
+      if (running && replay_pending && !replay_replaced) begin
         rec = program_h.records[replay_index];
         if (rec.mem_addr !== replay_read.addr || axi_size_of(rec.mem_size) !== replay_read.size) begin
-          replay_pending = 1'b0;
-          ordinal        = loads_read - 1;
+          replay_replaced = 1'b1;
+          ordinal         = loads_read - 1;
           loads_read--;
         end
       end

@@ -436,16 +436,10 @@ module mln_tb_scoreboard
             fail($sformatf("pair %0d: irq_defer %b in a build without rollback", p,
                            main_in.irq_defer));
           end
-          // A replayed load that differs from the slot frees it, which may end
-          // the deferral before that load retires
-          if (pair_ref[p].replay_pending && core_dcls_i[p][ROLE_MAIN].data_req.valid === 1'b1 &&
-              core_dcls_i[p][ROLE_MAIN].data_req.load === 1'b1 &&
-              (core_dcls_i[p][ROLE_MAIN].data_req.addr !== pair_ref[p].replay_read.addr ||
-               3'(core_dcls_i[p][ROLE_MAIN].data_req.size) !== pair_ref[p].replay_read.size)) begin
-            pair_ref[p].replay_diverging = 1'b1;
-          end
-          if (pair_ref[p].replay_pending && !pair_ref[p].replay_diverging &&
-              core_retired[p][ROLE_MAIN] <= pair_ref[p].replay_index &&
+          // High until the load at the restore point, replayed or diverging,
+          // commits. The verified stream shows that commit a few cycles late,
+          // and the check for a low level waits for it.
+          if (pair_ref[p].replay_pending && core_retired[p][ROLE_MAIN] <= pair_ref[p].replay_index &&
               main_in.irq_defer !== 1'b1) begin
             fail($sformatf("pair %0d: irq_defer %b before the replayed load %0d has retired", p,
                            main_in.irq_defer, pair_ref[p].replay_index));
