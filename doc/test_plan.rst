@@ -263,7 +263,8 @@ Test                                      Checks                                
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``                      targets of 90% and 48 cycles                              exists
+``top_target_storm``,                     targets of 90% and 48 cycles, in the base and full        exists
+``top_target_storm_full``                 builds
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
 ``top_second_error_drain``                corner case 4 in the base build                           planned
@@ -275,7 +276,32 @@ Test                                      Checks                                
 ``top_replay_trap_at_load``               S4, counterexample 4                                      rollback
 ``top_replay_after_multi_record``         counterexample 5                                          rollback
 ``top_second_error_rollback``             corner case 4 in the rollback build                       rollback
-``top_target_restart_120``                target of 120 cycles                                      rollback
+``top_rollback_programs_1``,              the four programs with eight shadow faults per pair on    exists
+``top_rollback_programs_2``,              the fetch, data and retire channels, the first one of
+``top_rollback_programs_quiet``,          a program with device loads on a load record. Each
+``top_rollback_programs_full``            fault gives one mismatch event, one rollback and one
+                                          restart figure, and RECOVERY counts them. The verified
+                                          stream, the stores and the device reads continue across
+                                          each rollback, every store written and every device
+                                          load read exactly once.
+``top_rollback_programs_bitflip``,        the same while cache data and tag bits are flipped        exists
+``top_rollback_programs_bitflip_full``
+``top_target_restart_120``,               target of 120 cycles: fourteen faults per pair on the     exists
+``top_target_restart_120_full``           plain L2 timing, with and without bus traffic in the
+                                          drain, ``restart worst N cycles`` in the log
+``top_rollback_retry_limit``              four faults on one instruction: retry count 1 to 3,       exists
+                                          then HELD with ``irq_fatal_o`` and ``EVT_HELD``, the
+                                          other pairs run on, and a pair reset reruns the program
+``top_rollback_retry_window``             K = 8: faults K records apart keep the retry count at     exists
+                                          1, faults K - 1 apart reach HELD
+``top_rollback_block_reset_drain``,       block or pair reset of one pair in DRAIN, RESTORE or      exists
+``top_rollback_block_reset_restore``,     HELD while the others run, an APB access and a fetch
+``top_rollback_block_reset_held``,        in the first cycle after, reruns from the start
+``top_rollback_pair_reset_drain``,
+``top_rollback_pair_reset_restore``,
+``top_rollback_pair_reset_held``
+``top_rollback_csr_restore``              instructions of one to four CSR records, faults on        exists
+                                          every record part, CSR slots checked at each restore
 ``top_scrub_sweep_busy``,                 R9, sweep time with the fetch port busy in every cycle    exists
 ``top_scrub_sweep_busy_full``             and with fills in flight, at N = 64 and 1, against the
                                           times of the specification, and at most N fetches
