@@ -14,6 +14,7 @@ module mln_axi_master
   output logic                          axi_arb_ar_free_o,
   output logic          [NUM_PAIRS-1:0] axi_arb_rd_done_o,
   output logic          [NUM_PAIRS-1:0] axi_arb_fill_clean_o,
+  output logic          [NUM_PAIRS-1:0] axi_arb_fill_error_o,
   output mln_rd_rsp_t   [NUM_PAIRS-1:0] axi_pair_rd_rsp_o,
 
   // Stores from the pairs
@@ -150,7 +151,8 @@ module mln_axi_master
   // ==========================================================================
 
   // An error beat is kept per fill ID until the last beat of its burst, so
-  // the arbiter hears of a fill that ended with every beat OKAY.
+  // the arbiter hears of a fill that ended without SLVERR or DECERR. EXOKAY
+  // counts as OKAY here, as it does for the line itself.
   logic [NUM_PAIRS-1:0][FILL_SLOTS-1:0] fill_error_q;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_fill_clean
@@ -161,7 +163,7 @@ module mln_axi_master
 
     assign fill_beat  = axi_pair_rd_rsp_o[p].valid &&
                         (axi_pair_rd_rsp_o[p].kind != AXI_KIND_W'(RD_KIND_DEV));
-    assign beat_error = axi_r_i.resp != AXI_RESP_OKAY;
+    assign beat_error = (axi_r_i.resp == AXI_RESP_SLVERR) || (axi_r_i.resp == AXI_RESP_DECERR);
 
     for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot
       localparam logic [AXI_KIND_W-1:0] SLOT_KIND = AXI_KIND_W'(s);
@@ -180,6 +182,7 @@ module mln_axi_master
 
     assign axi_arb_fill_clean_o[p] = fill_beat && axi_r_i.last && !beat_error &&
                                      ((slot_beat & fill_error_q[p]) == '0);
+    assign axi_arb_fill_error_o[p] = fill_beat && beat_error;
   end
 
   // ==========================================================================

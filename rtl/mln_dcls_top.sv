@@ -83,6 +83,7 @@ module mln_dcls_top
   logic                                           axi_arb_ar_free;
   logic             [NUM_PAIRS-1:0]               axi_arb_rd_done;
   logic             [NUM_PAIRS-1:0]               axi_arb_fill_clean;
+  logic             [NUM_PAIRS-1:0]               axi_arb_fill_error;
   mln_rd_rsp_t      [NUM_PAIRS-1:0]               axi_pair_rd_rsp;
 
   logic             [NUM_PAIRS-1:0][1:0]          pair_arb_token_take;
@@ -148,6 +149,7 @@ module mln_dcls_top
     .axi_arb_ar_free_i     (axi_arb_ar_free),
     .axi_arb_rd_done_i     (axi_arb_rd_done),
     .axi_arb_fill_clean_i  (axi_arb_fill_clean),
+    .axi_arb_fill_error_i  (axi_arb_fill_error),
     .pair_arb_token_take_i (pair_arb_token_take),
     .arb_pair_overdraw_o   (arb_pair_overdraw),
     .arb_regs_demoted_o    (arb_regs_demoted),
@@ -166,6 +168,7 @@ module mln_dcls_top
     .axi_arb_ar_free_o   (axi_arb_ar_free),
     .axi_arb_rd_done_o   (axi_arb_rd_done),
     .axi_arb_fill_clean_o(axi_arb_fill_clean),
+    .axi_arb_fill_error_o(axi_arb_fill_error),
     .axi_pair_rd_rsp_o   (axi_pair_rd_rsp),
     .pair_axi_wr_req_i   (pair_axi_wr_req),
     .axi_pair_wr_ready_o (axi_pair_wr_ready),

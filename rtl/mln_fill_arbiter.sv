@@ -27,6 +27,7 @@ module mln_fill_arbiter
   input  logic                          axi_arb_ar_free_i,
   input  logic          [NUM_PAIRS-1:0] axi_arb_rd_done_i,
   input  logic          [NUM_PAIRS-1:0] axi_arb_fill_clean_i,
+  input  logic          [NUM_PAIRS-1:0] axi_arb_fill_error_i,
 
   // Token buckets
   input  logic [NUM_PAIRS-1:0][1:0] pair_arb_token_take_i,
@@ -203,11 +204,12 @@ module mln_fill_arbiter
   // ==========================================================================
 
   // A pair is proven by its first fill without an error beat after a block
-  // or pair reset. While some pair is proven, a pair that is not is held to
-  // one read in flight, so a pair coming out of reset into an error storm
-  // cannot fill the R channel ahead of healthy pairs. At block reset no
-  // pair is proven and none is held.
+  // or pair reset, from the cycle after that fill's last beat. While some
+  // pair is proven, a pair that is not, and that has had an error beat on a
+  // fill since its reset, is held to one read in flight. A read counts as in
+  // flight up to and including the cycle of its last beat.
   logic [NUM_PAIRS-1:0] proven_q;
+  logic [NUM_PAIRS-1:0] failed_q;
   logic                 any_proven;
   logic [NUM_PAIRS-1:0] held;
 
@@ -221,19 +223,32 @@ module mln_fill_arbiter
         proven_q[p] <= 1'b1;
       end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        failed_q[p] <= 1'b0;
+      end else if (pair_arb_clear_i[p]) begin
+        failed_q[p] <= 1'b0;
+      end else if (axi_arb_fill_error_i[p]) begin
+        failed_q[p] <= 1'b1;
+      end
+    end
   end
 
   assign any_proven        = proven_q != '0;
   assign arb_pair_proven_o = proven_q;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_held
-    assign held[p] = any_proven && !proven_q[p] && (flight_q[p] != '0);
+    assign held[p] = any_proven && !proven_q[p] && failed_q[p] && (flight_q[p] != '0);
   end
 
   // ==========================================================================
   // Candidates
   // ==========================================================================
 
+  // Held requests and demoted requests with a read in flight are no
+  // requests here, so the turn passes over them and a read goes out in
+  // every cycle in which AR is free and some pair may be granted.
   logic [NUM_PAIRS-1:0] normal_request;
   logic [NUM_PAIRS-1:0] demoted_request;
   logic                 any_normal;
