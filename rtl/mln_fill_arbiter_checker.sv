@@ -19,6 +19,7 @@ module mln_fill_arbiter_checker
   input logic          [NUM_PAIRS-1:0]               pair_arb_clear_i,
   input logic          [NUM_PAIRS-1:0]               axi_arb_rd_done_i,
   input logic          [NUM_PAIRS-1:0]               axi_arb_fill_clean_i,
+  input logic          [NUM_PAIRS-1:0]               axi_arb_fill_error_i,
   input logic          [NUM_PAIRS-1:0]               demoted_i,
   input logic          [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_i
 );
@@ -36,8 +37,10 @@ module mln_fill_arbiter_checker
   logic [NUM_PAIRS-1:0] granted;
   logic                 grant_any;
   logic [NUM_PAIRS-1:0] proven_q;
+  logic [NUM_PAIRS-1:0] failed_q;
   logic [NUM_PAIRS-1:0] unproven_limit;
   logic [NUM_PAIRS-1:0] held;
+  logic [NUM_PAIRS-1:0] grantable;
 
   logic [NUM_PAIRS-1:0][MONITOR_W-1:0] others_granted_q;
   logic [NUM_PAIRS-1:0][MONITOR_W-1:0] flight_q;
@@ -53,7 +56,17 @@ module mln_fill_arbiter_checker
       end
     end
 
-    assign unproven_limit[p] = (proven_q != '0) && !proven_q[p];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        failed_q[p] <= 1'b0;
+      end else if (pair_arb_clear_i[p]) begin
+        failed_q[p] <= 1'b0;
+      end else if (axi_arb_fill_error_i[p]) begin
+        failed_q[p] <= 1'b1;
+      end
+    end
+
+    assign unproven_limit[p] = (proven_q != '0) && !proven_q[p] && failed_q[p];
     assign held[p]           = unproven_limit[p] && (flight_q[p] != '0);
   end
 
@@ -67,6 +80,7 @@ module mln_fill_arbiter_checker
     assign requesting[p] = pair_arb_run_i[p] && (source_valid != '0);
     assign waiting[p]    = requesting[p] && !demoted_i[p] && !held[p];
     assign granted[p]    = arb_pair_grant_o[p] != '0;
+    assign grantable[p]  = waiting[p] || (requesting[p] && demoted_i[p] && (flight_q[p] == '0));
   end
 
   assign grant_any = granted != '0;
@@ -112,6 +126,11 @@ module mln_fill_arbiter_checker
   a_issue_matches_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arb_axi_rd_o.valid == grant_any)
   else $error("issue valid differs from the grant");
+
+  a_work_conserving :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (axi_arb_ar_free_i && (grantable != '0)) |-> grant_any)
+  else $error("no grant while AR is free and pairs %b may be granted", grantable);
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair_rules
     for (genvar s = 0; s < RD_SRC_N; s++) begin : g_source_rules
@@ -169,7 +188,7 @@ module mln_fill_arbiter_checker
     a_unproven_one_in_flight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (granted[p] && unproven_limit[p]) |-> (flight_q[p] == '0))
-    else $error("unproven pair %0d granted a second read while another pair is proven", p);
+    else $error("failed unproven pair %0d granted a second read while another pair is proven", p);
 
     // The counter of the arbiter itself
     a_flight_overflow :
@@ -214,6 +233,7 @@ bind mln_fill_arbiter mln_fill_arbiter_checker #(
   .pair_arb_clear_i    (pair_arb_clear_i),
   .axi_arb_rd_done_i   (axi_arb_rd_done_i),
   .axi_arb_fill_clean_i(axi_arb_fill_clean_i),
+  .axi_arb_fill_error_i(axi_arb_fill_error_i),
   .demoted_i           (demoted),
   .flight_i            (flight_q)
 );

@@ -1,5 +1,5 @@
 # ============================================================================
-# arbiter.sby : grant bound, read hold, RUN gate and store order proof
+# arbiter.sby : grant bound, work conservation, read hold and store order
 # ============================================================================
 
 # k-induction of depth 6: the base case checks the first 6 cycles and the

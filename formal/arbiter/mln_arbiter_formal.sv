@@ -32,6 +32,7 @@ module mln_arbiter_formal
   logic                                        axi_arb_ar_free;
   logic          [NUM_PAIRS-1:0]               axi_arb_rd_done;
   logic          [NUM_PAIRS-1:0]               axi_arb_fill_clean;
+  logic          [NUM_PAIRS-1:0]               axi_arb_fill_error;
   logic          [NUM_PAIRS-1:0]               arb_pair_overdraw;
   logic          [NUM_PAIRS-1:0]               arb_regs_demoted;
   logic          [NUM_PAIRS-1:0][         3:0] arb_regs_tokens;
@@ -57,6 +58,7 @@ module mln_arbiter_formal
     .axi_arb_ar_free_i    (axi_arb_ar_free),
     .axi_arb_rd_done_i    (axi_arb_rd_done),
     .axi_arb_fill_clean_i (axi_arb_fill_clean),
+    .axi_arb_fill_error_i (axi_arb_fill_error),
     .pair_arb_token_take_i(pair_arb_token_take_i),
     .arb_pair_overdraw_o  (arb_pair_overdraw),
     .arb_regs_demoted_o   (arb_regs_demoted),
@@ -71,6 +73,7 @@ module mln_arbiter_formal
     .axi_arb_ar_free_o  (axi_arb_ar_free),
     .axi_arb_rd_done_o  (axi_arb_rd_done),
     .axi_arb_fill_clean_o(axi_arb_fill_clean),
+    .axi_arb_fill_error_o(axi_arb_fill_error),
     .axi_pair_rd_rsp_o  (axi_pair_rd_rsp),
     .pair_axi_wr_req_i  (pair_axi_wr_req_i),
     .axi_pair_wr_ready_o(axi_pair_wr_ready),
@@ -148,31 +151,41 @@ module mln_arbiter_formal
   // Monitors
   // ==========================================================================
 
-  // Error beat seen on each read ID, and pairs with a fill ended without one
+  // Error beat seen on each read ID, pairs with a fill ended without one,
+  // and pairs with an error beat on a fill. EXOKAY is no error.
   logic [READ_IDS-1:0]  error_seen_q;
   logic [NUM_PAIRS-1:0] proven_q;
+  logic [NUM_PAIRS-1:0] failed_q;
   logic                 beat;
   logic                 fill_beat;
+  logic                 beat_error;
+  logic [PAIR_W-1:0]    beat_pair;
 
-  assign beat      = axi_r_i.valid && axi_r_ready;
-  assign fill_beat = beat && (axi_r_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV));
+  assign beat       = axi_r_i.valid && axi_r_ready;
+  assign fill_beat  = beat && (axi_r_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV));
+  assign beat_error = (axi_r_i.resp == AXI_RESP_SLVERR) || (axi_r_i.resp == AXI_RESP_DECERR);
+  assign beat_pair  = axi_r_i.id[AXI_ID_W-1:AXI_KIND_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_seen_q <= '0;
       proven_q     <= '0;
+      failed_q     <= '0;
     end else begin
       if (beat) begin
-        error_seen_q[axi_r_i.id] <= !axi_r_i.last &&
-                                    (error_seen_q[axi_r_i.id] || (axi_r_i.resp != AXI_RESP_OKAY));
+        error_seen_q[axi_r_i.id] <= !axi_r_i.last && (error_seen_q[axi_r_i.id] || beat_error);
       end
       for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
         if (pair_arb_clear_i[pair]) begin
           proven_q[pair] <= 1'b0;
-        end else if (fill_beat && axi_r_i.last && (axi_r_i.resp == AXI_RESP_OKAY) &&
-                     !error_seen_q[axi_r_i.id] &&
-                     (axi_r_i.id[AXI_ID_W-1:AXI_KIND_W] == PAIR_W'(pair))) begin
-          proven_q[pair] <= 1'b1;
+          failed_q[pair] <= 1'b0;
+        end else if (fill_beat && (beat_pair == PAIR_W'(pair))) begin
+          if (axi_r_i.last && !beat_error && !error_seen_q[axi_r_i.id]) begin
+            proven_q[pair] <= 1'b1;
+          end
+          if (beat_error) begin
+            failed_q[pair] <= 1'b1;
+          end
         end
       end
     end
@@ -185,6 +198,7 @@ module mln_arbiter_formal
   logic [NUM_PAIRS-1:0][2:0] others_granted_q;
   logic [NUM_PAIRS-1:0][1:0] flight;
   logic [NUM_PAIRS-1:0]      held;
+  logic [NUM_PAIRS-1:0]      grantable;
 
   always_comb begin
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -193,9 +207,12 @@ module mln_arbiter_formal
                                                   pair_arb_rd_req_i[pair][2].valid);
       flight[pair]  = 2'(outstanding_q[pair*4]) + 2'(outstanding_q[pair*4+1]) +
                       2'(outstanding_q[pair*4+2]);
-      held[pair]    = (proven_q != '0) && !proven_q[pair] && (flight[pair] != '0);
-      waiting[pair] = requesting[pair] && !u_fill_arbiter.demoted[pair] && !held[pair];
-      granted[pair] = arb_pair_grant[pair] != '0;
+      held[pair]      = (proven_q != '0) && !proven_q[pair] && failed_q[pair] &&
+                        (flight[pair] != '0);
+      waiting[pair]   = requesting[pair] && !u_fill_arbiter.demoted[pair] && !held[pair];
+      grantable[pair] = waiting[pair] ||
+                        (requesting[pair] && u_fill_arbiter.demoted[pair] && (flight[pair] == '0));
+      granted[pair]   = arb_pair_grant[pair] != '0;
     end
     grant_any = granted != '0;
   end
@@ -278,12 +295,14 @@ module mln_arbiter_formal
       // Grants
       assert ((arb_pair_grant & (arb_pair_grant - 1'b1)) == '0);
       assert (!grant_any || axi_arb_ar_free);
+      assert (!(axi_arb_ar_free && (grantable != '0)) || grant_any);
       for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
         assert (!granted[pair] || pair_arb_run_i[pair]);
         assert (!(grant_any && waiting[pair] && !granted[pair]) || (others_granted_q[pair] < 3'd3));
         assert (!(granted[pair] && u_fill_arbiter.demoted[pair]) || (flight[pair] == '0));
         assert (!(granted[pair] && u_fill_arbiter.demoted[pair]) || (waiting == '0));
-        assert (!(granted[pair] && (proven_q != '0) && !proven_q[pair]) || (flight[pair] == '0));
+        assert (!(granted[pair] && (proven_q != '0) && !proven_q[pair] && failed_q[pair]) ||
+                (flight[pair] == '0));
       end
 
       // AR only for a read granted to a pair in RUN
@@ -325,6 +344,7 @@ module mln_arbiter_formal
         assert (u_fill_arbiter.flight_q[pair] == flight[pair]);
         assert (!outstanding_q[pair*4+3]);
         assert (arb_pair_proven[pair] == proven_q[pair]);
+        assert (u_fill_arbiter.failed_q[pair] == failed_q[pair]);
         for (int unsigned slot = 0; slot < FILL_SLOTS; slot++) begin
           assert (u_axi_master.fill_error_q[pair][slot] == error_seen_q[pair*4+slot]);
         end
