@@ -31,6 +31,7 @@ package mln_arbiter_model_pkg;
     bit free;
     bit done          [PAIRS];
     bit clean         [PAIRS];
+    bit error         [PAIRS];
     int take          [PAIRS];
 
     // ========================================================================
@@ -42,6 +43,7 @@ package mln_arbiter_model_pkg;
     int waits         [PAIRS];
     int flight        [PAIRS];
     bit proven        [PAIRS];
+    bit failed        [PAIRS];
     int tokens        [PAIRS];
     int timer         [PAIRS];
     bit overdraw      [PAIRS];
@@ -72,6 +74,7 @@ package mln_arbiter_model_pkg;
         waits[p]    = 0;
         flight[p]   = 0;
         proven[p]   = 0;
+        failed[p]   = 0;
         tokens[p]   = depth;
         timer[p]    = 0;
         overdraw[p] = 0;
@@ -80,6 +83,7 @@ package mln_arbiter_model_pkg;
         clear[p]    = 0;
         done[p]     = 0;
         clean[p]    = 0;
+        error[p]    = 0;
         take[p]     = 0;
         for (int s = 0; s < SOURCES; s++) begin
           valid[p][s] = 0;
@@ -101,12 +105,13 @@ package mln_arbiter_model_pkg;
       return run[p] && (valid[p][0] || valid[p][1] || valid[p][2]);
     endfunction
 
-    // While any pair is proven, an unproven pair keeps one read in flight
+    // While any pair is proven, an unproven pair with a failed fill keeps
+    // one read in flight
     function bit held(int p);
       bit any_proven;
       any_proven = 0;
       foreach (proven[q]) any_proven |= proven[q];
-      return any_proven && !proven[p] && flight[p] != 0;
+      return any_proven && !proven[p] && failed[p] && flight[p] != 0;
     endfunction
 
     function bit waiting(int p);
@@ -139,6 +144,7 @@ package mln_arbiter_model_pkg;
       return 1;
     endfunction
 
+    // Held and demoted pairs are not waiting, so the turn passes over them
     function int weighted_choice();
       if (waiting(pointer) && burst < weight[pointer]) return pointer;
       for (int step = 1; step <= PAIRS; step++) begin
@@ -200,6 +206,8 @@ package mln_arbiter_model_pkg;
         flight[p] += int'(granted) - int'(done[p]);
         if (clear[p]) proven[p] = 0;
         else if (clean[p]) proven[p] = 1;
+        if (clear[p]) failed[p] = 0;
+        else if (error[p]) failed[p] = 1;
 
         // Bucket, not refilled from an overdraw to the next clear
         refill = (tokens[p] < depth) && (timer[p] >= period - 1) && !frozen[p];

@@ -49,6 +49,7 @@ module mln_arbiter_tb;
   logic                                        ar_free;
   logic          [NUM_PAIRS-1:0]               rd_done;
   logic          [NUM_PAIRS-1:0]               fill_clean;
+  logic          [NUM_PAIRS-1:0]               fill_error;
   logic          [NUM_PAIRS-1:0][         1:0] take;
   logic          [NUM_PAIRS-1:0]               overdraw;
   logic          [NUM_PAIRS-1:0]               demoted;
@@ -67,6 +68,7 @@ module mln_arbiter_tb;
     .axi_arb_ar_free_i    (ar_free),
     .axi_arb_rd_done_i    (rd_done),
     .axi_arb_fill_clean_i (fill_clean),
+    .axi_arb_fill_error_i (fill_error),
     .pair_arb_token_take_i(take),
     .arb_pair_overdraw_o  (overdraw),
     .arb_regs_demoted_o   (demoted),
@@ -124,6 +126,7 @@ module mln_arbiter_tb;
   int max_others_granted;
   int resets_done;
   int holds_seen;
+  int held_turns_seen;
   bit trace_on;
   int others_granted[NUM_PAIRS];
 
@@ -156,6 +159,7 @@ module mln_arbiter_tb;
   function automatic void complete_reads();
     rd_done    = '0;
     fill_clean = '0;
+    fill_error = '0;
     if (reads.size() != 0) begin
       mln_read_job_t head;
       int            start;
@@ -166,6 +170,7 @@ module mln_arbiter_tb;
       if (cycle == last) begin
         rd_done[head.pair]                      = 1'b1;
         fill_clean[head.pair]                   = !head.error && head.source != RD_KIND_DEV;
+        fill_error[head.pair]                   = head.error && head.source != RD_KIND_DEV;
         last_beat_cycle[head.pair][head.source] = cycle;
         channel_free_at                         = cycle + 1;
         if (!stream_pairs[head.pair]) source_state[head.pair][head.source] = SOURCE_IDLE;
@@ -185,6 +190,7 @@ module mln_arbiter_tb;
       model.clear[p] = clear[p];
       model.done[p]  = rd_done[p];
       model.clean[p] = fill_clean[p];
+      model.error[p] = fill_error[p];
       model.take[p]  = int'(take[p][0]) + int'(take[p][1]);
       for (int s = 0; s < RD_SRC_N; s++) begin
         model.valid[p][s] = req[p][s].valid;
@@ -221,6 +227,8 @@ module mln_arbiter_tb;
     end
     for (int p = 0; p < NUM_PAIRS; p++) begin
       holds_seen += int'(model.requesting(p) && !model.demoted(p) && model.held(p));
+      held_turns_seen += int'(p == model.pointer && model.requesting(p) && model.held(p) &&
+                              model.grant_valid);
       check($sformatf("pair %0d proven %b, expected %b", p, proven[p], model.proven[p]),
             proven[p] === model.proven[p]);
       check($sformatf("pair %0d tokens %0d, expected %0d", p, tokens[p], model.tokens[p]),
@@ -311,6 +319,7 @@ module mln_arbiter_tb;
     take    = '0;
     rd_done    = '0;
     fill_clean = '0;
+    fill_error = '0;
     reset_sources();
     model.reset();
     repeat (cycles) begin
@@ -393,6 +402,7 @@ module mln_arbiter_tb;
     check("random traffic never refilled a bucket", refills_seen > 0);
     check("reset test made no reset", !with_resets || resets_done > 0);
     check("random traffic never held an unproven pair", holds_seen > 0);
+    check("random traffic never passed a held pair at the turn", held_turns_seen > 0);
     read_error_percent = 0;
     $display(
         "random: %0d grants, %0d overridden, %0d demoted, %0d overdraws, %0d refills, max wait %0d",
@@ -418,6 +428,14 @@ module mln_arbiter_tb;
     l2_latency   = 1;
     run          = '1;
     ar_free      = 1'b1;
+
+    // Pair 0 asks again before its reads end, which only the hold keeps
+    // within the read counter, so it starts with a failed fill
+    failing_pairs = 4'b0001;
+    request(0, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h0, SIZE_8);
+    while (source_state[0][RD_KIND_FILL0] != SOURCE_IDLE) step();
+    failing_pairs = '0;
+
     started      = 0;
     stream_pairs = 4'b0001;
     worst        = 0;
@@ -611,10 +629,12 @@ module mln_arbiter_tb;
     two_fills(0, gap, waited);
     check($sformatf("no pair proven: second grant %0d cycles after the first", gap), gap == 1);
 
-    // Pair 0 is proven now; pair 1 fails and stays held
+    // Pair 0 is proven now. Pair 1 is held only once a fill has failed.
     failing_pairs = 4'b0010;
     two_fills(1, gap, waited);
-    check("unproven pair 1 had two reads in flight", waited);
+    check("unproven pair 1 held before its first failed fill", !waited);
+    two_fills(1, gap, waited);
+    check("failed unproven pair 1 had two reads in flight", waited);
     two_fills(1, gap, waited);
     check("pair 1 proven by a read with an error", waited);
 
@@ -625,14 +645,17 @@ module mln_arbiter_tb;
     two_fills(1, gap, waited);
     check($sformatf("proven pair 1: second grant %0d cycles after the first", gap), gap == 1);
 
-    // The pair clear takes the proof away
-    clear[0] = 1'b1;
+    // The pair clear takes the proof and the failed fill away, so a
+    // healthy pair is not held after it
+    clear[1] = 1'b1;
     step();
-    two_fills(0, gap, waited);
-    check("pair 0 kept its proof through a pair clear", waited);
+    two_fills(1, gap, waited);
+    check("pair 1 held after a pair clear with no failed fill", !waited);
 
     // A held pair is not waiting, so a proven pair is served meanwhile
     failing_pairs = 4'b0100;
+    two_fills(2, gap, waited);
+    check("pair 2 held before its first failed fill", !waited);
     reset_sources();
     request(2, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h2_0000, SIZE_8);
     request(2, RD_KIND_FILL1, RD_CLASS_DEMAND, 40'h2_0040, SIZE_8);
@@ -646,6 +669,113 @@ module mln_arbiter_tb;
     run_cycles(60);
     failing_pairs = '0;
     $display("proven: hold of unproven pairs checked");
+  endtask
+
+  // ==========================================================================
+  // Test: held pair at the round-robin turn
+  // ==========================================================================
+
+  task automatic test_held_turn();
+    int weights[NUM_PAIRS] = '{4, 1, 1, 1};
+    int turn_cycle;
+    int other_grants;
+    set_config(weights, 8, 256);
+    apply_reset(3);
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    l2_latency = 20;
+    run        = '1;
+    ar_free    = 1'b1;
+
+    // Pair 1 proven, pair 0 with a failed fill
+    request(1, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h1_0000, SIZE_8);
+    while (source_state[1][RD_KIND_FILL0] != SOURCE_IDLE) step();
+    failing_pairs = 4'b0001;
+    request(0, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h0_0000, SIZE_8);
+    while (source_state[0][RD_KIND_FILL0] != SOURCE_IDLE) step();
+    failing_pairs = '0;
+
+    // Pair 0 is granted a fill and keeps the turn, then asks for a device
+    // load while the fill is in flight and the other pairs request
+    request(0, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h0_0040, SIZE_8);
+    step();
+    request(0, RD_KIND_DEV, RD_CLASS_DEVICE, 40'h8000_0000, SIZE_8);
+    for (int p = 1; p < NUM_PAIRS; p++) begin
+      request(p, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'(p * 'h1_0000 + 'h80), SIZE_8);
+    end
+    check("turn not at pair 0 with grants left",
+          model.pointer == 0 && model.burst < model.weight[0]);
+    check("pair 0 not held with a request", model.held(0) && model.requesting(0));
+
+    // Another pair is granted in the same cycle, and every cycle after it
+    // until the other pairs are served
+    turn_cycle   = cycle;
+    other_grants = 0;
+    repeat (NUM_PAIRS - 1) begin
+      step();
+      if (model.grant_valid && model.grant_pair != 0) other_grants++;
+    end
+    check("no other pair granted while pair 0 held the turn",
+          grant_cycle[1][RD_KIND_FILL0] == turn_cycle);
+    check($sformatf("%0d grants to other pairs in %0d cycles", other_grants, NUM_PAIRS - 1),
+          other_grants == NUM_PAIRS - 1);
+    check("held pair 0 granted its device load", grant_cycle[0][RD_KIND_DEV] < 0);
+    run_cycles(80);
+    check("pair 0 never granted its device load", grant_cycle[0][RD_KIND_DEV] >= 0);
+    $display("held_turn: turn passed over the held pair in cycle %0d", turn_cycle);
+  endtask
+
+  // ==========================================================================
+  // Test: healthy pair after a pair clear
+  // ==========================================================================
+
+  task automatic test_healthy_after_clear();
+    int weights[NUM_PAIRS] = '{1, 1, 1, 1};
+    int request_at;
+    int others;
+    set_config(weights, 8, 256);
+    apply_reset(3);
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    l2_latency = 20;
+    run        = '1;
+    ar_free    = 1'b1;
+
+    // Every pair proven, then pair 2 is cleared
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      request(p, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'(p * 'h1_0000), SIZE_8);
+    end
+    run_cycles(60);
+    clear[2] = 1'b1;
+    step();
+
+    // Pair 2's first fill goes out, then every source of the other pairs
+    // requests while that fill is in flight
+    request(2, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'h2_0040, SIZE_8);
+    while (source_state[2][RD_KIND_FILL0] == SOURCE_REQUEST) step();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p != 2) begin
+        request(p, RD_KIND_FILL0, RD_CLASS_DEMAND, 40'(p * 'h1_0000 + 'h40), SIZE_8);
+        request(p, RD_KIND_FILL1, RD_CLASS_DEMAND, 40'(p * 'h1_0000 + 'h80), SIZE_8);
+        request(p, RD_KIND_DEV, RD_CLASS_DEVICE, 40'(p * 'h1_0000 + 'h8000_0000), SIZE_8);
+      end
+    end
+
+    // Its second fill must wait no more than three grants to others
+    request(2, RD_KIND_FILL1, RD_CLASS_DEMAND, 40'h2_0080, SIZE_8);
+    request_at = cycle;
+    check("pair 2 unproven with a read in flight", !model.proven[2] && model.flight[2] != 0);
+    others = 0;
+    while (source_state[2][RD_KIND_FILL1] == SOURCE_REQUEST) begin
+      step();
+      if (model.grant_valid && model.grant_pair != 2) others++;
+    end
+    check($sformatf("pair 2 saw %0d grants to others, bound 3", others), others <= 3);
+    check("pair 2 waited for its first fill to end",
+          source_state[2][RD_KIND_FILL0] == SOURCE_FLIGHT);
+    run_cycles(120);
+    $display("healthy_after_clear: second fill granted %0d cycles after its request, %0d others",
+             grant_cycle[2][RD_KIND_FILL1] - request_at, others);
   endtask
 
   // ==========================================================================
@@ -811,16 +941,19 @@ module mln_arbiter_tb;
     take               = '0;
     rd_done            = '0;
     fill_clean         = '0;
+    fill_error         = '0;
     failing_pairs      = '0;
     read_error_percent = 0;
     holds_seen         = 0;
+    held_turns_seen    = 0;
     ar_free            = 1'b0;
     l2_latency         = 20;
     rst_n              = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     trace_on = $test$plusargs("trace");
     case (test_name)
-      "all", "random", "reset", "r7", "storm", "refill", "weights", "proven": ;
+      "all", "random", "reset", "r7", "storm", "refill", "weights", "proven", "held_turn",
+          "healthy_after_clear": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -839,6 +972,8 @@ module mln_arbiter_tb;
     if (test_name == "refill" || test_name == "all") test_refill();
     if (test_name == "weights" || test_name == "all") test_weights();
     if (test_name == "proven" || test_name == "all") test_proven();
+    if (test_name == "held_turn" || test_name == "all") test_held_turn();
+    if (test_name == "healthy_after_clear" || test_name == "all") test_healthy_after_clear();
 
     check($sformatf("a pair waited %0d grants for others, bound 3", max_others_granted),
           max_others_granted <= 3);

@@ -44,6 +44,7 @@ module mln_axi_master_tb;
   logic                          ar_free;
   logic          [NUM_PAIRS-1:0] rd_done;
   logic          [NUM_PAIRS-1:0] fill_clean;
+  logic          [NUM_PAIRS-1:0] fill_error;
   mln_rd_rsp_t   [NUM_PAIRS-1:0] rd_rsp;
   mln_wr_req_t   [NUM_PAIRS-1:0] wr_req;
   logic          [NUM_PAIRS-1:0] wr_ready;
@@ -69,6 +70,7 @@ module mln_axi_master_tb;
     .axi_arb_ar_free_o  (ar_free),
     .axi_arb_rd_done_o  (rd_done),
     .axi_arb_fill_clean_o(fill_clean),
+    .axi_arb_fill_error_o(fill_error),
     .axi_pair_rd_rsp_o  (rd_rsp),
     .pair_axi_wr_req_i  (wr_req),
     .axi_pair_wr_ready_o(wr_ready),
@@ -94,6 +96,7 @@ module mln_axi_master_tb;
     int                  beats_left;
     int                  ready_at;
     bit                  error_seen;
+    bit                  exokay_seen;
   } mln_read_job_t;
 
   typedef struct {
@@ -121,6 +124,7 @@ module mln_axi_master_tb;
   int               last_beat_id;
   int               clean_fills;
   int               late_ok_fills;
+  int               exokay_fills;
 
   // Writes
   mln_store_entry_t store_queue         [NUM_PAIRS] [$];
@@ -156,6 +160,7 @@ module mln_axi_master_tb;
   int               r_percent;
   int               b_percent;
   int               error_percent;
+  int               exokay_percent;
 
   task automatic check(string what, logic ok);
     if (!ok) begin
@@ -344,7 +349,9 @@ module mln_axi_master_tb;
         r.valid = 1'b1;
         r.id    = read_jobs[pick].id;
         r.data  = {$urandom, $urandom, $urandom, $urandom};
-        r.resp  = ($urandom_range(0, 99) < error_percent) ? 2'($urandom_range(2, 3)) : 2'b00;
+        if ($urandom_range(0, 99) < error_percent) r.resp = 2'($urandom_range(2, 3));
+        else if ($urandom_range(0, 99) < exokay_percent) r.resp = AXI_RESP_EXOKAY;
+        else r.resp = AXI_RESP_OKAY;
         r.last  = read_jobs[pick].beats_left == 1;
       end
     end
@@ -412,7 +419,8 @@ module mln_axi_master_tb;
       job.id         = ar.id;
       job.beats_left = int'(ar.len) + 1;
       job.ready_at   = cycle + $urandom_range(1, 20);
-      job.error_seen = 1'b0;
+      job.error_seen  = 1'b0;
+      job.exokay_seen = 1'b0;
       read_jobs.push_back(job);
     end
 
@@ -421,15 +429,25 @@ module mln_axi_master_tb;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       logic mine;
       logic clean;
+      logic failing;
       mine  = r.valid && (int'(r.id[3:2]) == p);
-      clean = mine && r.last && (r.id[1:0] != 2'(RD_KIND_DEV)) && (r.resp == AXI_RESP_OKAY);
+      failing = mine && (r.id[1:0] != 2'(RD_KIND_DEV)) &&
+                ((r.resp == AXI_RESP_SLVERR) || (r.resp == AXI_RESP_DECERR));
+      clean   = mine && r.last && (r.id[1:0] != 2'(RD_KIND_DEV)) &&
+                (r.resp != AXI_RESP_SLVERR) && (r.resp != AXI_RESP_DECERR);
       foreach (read_jobs[i]) begin
         if (read_jobs[i].id == r.id && read_jobs[i].error_seen) clean = 1'b0;
+        if (read_jobs[i].id == r.id && clean &&
+            (read_jobs[i].exokay_seen || r.resp == AXI_RESP_EXOKAY)) begin
+          exokay_fills++;
+        end
       end
       check($sformatf("R beat valid to pair %0d", p), rd_rsp[p].valid === mine);
       check($sformatf("read done of pair %0d", p), rd_done[p] === (mine && r.last));
       check($sformatf("clean fill of pair %0d is %b, expected %b", p, fill_clean[p], clean),
             fill_clean[p] === clean);
+      check($sformatf("fill error of pair %0d is %b, expected %b", p, fill_error[p], failing),
+            fill_error[p] === failing);
       clean_fills += int'(clean);
       if (mine) begin
         check("R kind", rd_rsp[p].kind === r.id[1:0]);
@@ -445,7 +463,9 @@ module mln_axi_master_tb;
           if (r.last && r.resp == AXI_RESP_OKAY && read_jobs[i].error_seen && r.id[1:0] != 2'(RD_KIND_DEV)) begin
             late_ok_fills++;
           end
-          read_jobs[i].error_seen = read_jobs[i].error_seen || (r.resp != AXI_RESP_OKAY);
+          read_jobs[i].error_seen  = read_jobs[i].error_seen ||
+                                     (r.resp == AXI_RESP_SLVERR) || (r.resp == AXI_RESP_DECERR);
+          read_jobs[i].exokay_seen = read_jobs[i].exokay_seen || (r.resp == AXI_RESP_EXOKAY);
           read_jobs[i].beats_left--;
           if (read_jobs[i].beats_left != 0 && last_beat_id >= 0 && last_beat_id != int'(r.id)) begin
             interleaved_beats++;
@@ -569,6 +589,7 @@ module mln_axi_master_tb;
     r_percent        = 75;
     b_percent        = 60;
     error_percent    = 10;
+    exokay_percent   = 5;
   endtask
 
   task automatic load_stores(int per_pair);
@@ -646,6 +667,7 @@ module mln_axi_master_tb;
     check("AWREADY and WREADY never split", split_handshakes > 0);
     check("no fill ended clean", clean_fills > 0);
     check("no fill ended with an OKAY beat after an error beat", late_ok_fills > 0);
+    check("no fill with an EXOKAY beat ended clean", exokay_fills > 0);
     check($sformatf("a pair waited for %0d stores of others, bound 3", max_others_accepted),
           max_others_accepted <= 3);
     $display(
@@ -682,6 +704,7 @@ module mln_axi_master_tb;
     last_beat_id        = -1;
     clean_fills         = 0;
     late_ok_fills       = 0;
+    exokay_fills        = 0;
     split_handshakes    = 0;
     max_others_accepted = 0;
     stores_total        = 0;
