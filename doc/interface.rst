@@ -1002,8 +1002,16 @@ t+1.
 
 Between pairs, grants are weighted round-robin. Pair p has a weight of 1 to 4
 (``ARB_WEIGHT``) and keeps the grant for up to that many consecutive grants
-while it requests. After the block reset the round-robin order starts at
+while it may be granted. After the block reset the round-robin order starts at
 pair 0. A pair that is not in RUN gets no grant and is not counted as waiting.
+
+The turn and the choice are made only among the pairs that may be granted in
+the cycle. These are the waiting pairs and, when no pair is waiting, the
+demoted pairs that section 7.2 allows. A pair that requests but may not be
+granted, because it is held (section 7.3) or is demoted with a read in flight,
+gives up the turn, which passes on in round-robin order. A read is therefore
+granted in every cycle in which the AR register is free and some pair may be
+granted.
 
 A pair is waiting while it is in RUN, requests a read, is not demoted (section
 7.2) and is not held as an unproven pair (section 7.3). Every waiting pair is
@@ -1046,8 +1054,8 @@ device load or store error                     0
 A pair is demoted while its spent count is not zero, and promoted when the
 count returns to zero. The arbiter treats a pair as demoted already in the
 cycle of its take. A demoted pair is granted only when it has no read in
-flight, counted from grant to last beat, and no pair that is not demoted
-requests. Two tokens can be taken in one cycle, and both count.
+flight (section 7.3 gives the cycles) and no pair is waiting in the sense of
+section 7.1. A held request is no request for this rule. Two tokens can be taken in one cycle, and both count.
 
 A token taken with none left is an overdraw, which the bucket reports in the
 cycle after the take. An overdraw empties the bucket, and the spent count
@@ -1072,22 +1080,39 @@ and restarts the refills.
 7.3  Unproven pairs
 -------------------
 
-A pair is proven once one of its fills has ended with every beat OKAY. The
+A pair is proven once one of its fills has ended with no SLVERR or DECERR
+beat. EXOKAY counts as OKAY here, as it does for the line (section 4.5). The
 block reset and the pair clear leave a pair unproven, and device loads do not
-prove it. Two rules keep an unproven pair from crowding the R channel:
+prove it. The proof takes effect in the cycle after the last beat of that
+fill, so a grant or a next-line check in the cycle of the last beat still
+sees the pair unproven.
+
+A pair has failed once a beat of one of its fills has answered SLVERR or
+DECERR. The failure takes effect in the cycle after that beat. The block
+reset and the pair clear remove it. Two rules keep an unproven pair from
+crowding the R channel:
 
 * An unproven pair makes no next-line prefetch (section 4.2). It prefetches
   again from its first demand miss after it is proven.
-* While at least one pair is proven, a pair that is not is granted only when
-  it has no read in flight, counted from grant to last beat. Such a pair is
-  held while it has a read in flight and is then not waiting in the sense of
-  section 7.1.
+* While at least one pair is proven, an unproven pair that has failed is
+  granted only when it has no read in flight. Such a pair is held while it
+  has a read in flight and is then not waiting in the sense of section 7.1.
+
+A read is in flight from the cycle after its grant up to and including the
+cycle of its last R beat, so a pair whose only read ends in cycle t can be
+granted again from cycle t+1. The same count is used for demoted pairs
+(section 7.2).
 
 After the block reset no pair is proven, so every pair starts with demand
-fills only and the cold-start burst holds no prefetch. A pair that comes out of its pair reset into an error storm keeps
-at most one read on the R channel and makes no prefetch, while the pairs that
-run cleanly keep theirs. The hold and the demotion of section 7.2 act
-together. A demoted pair is held to one read in flight in any case.
+fills only and the cold-start burst holds no prefetch. A healthy pair is
+never held, also after a pair clear while its first fill is in flight. While
+another pair is proven, a pair that comes out of its pair reset into an error
+storm keeps at most one read on the R channel from its first error beat and
+makes no prefetch, while the pairs that run cleanly keep theirs. After a
+block reset, or a pair reset of every pair, no pair is proven and the hold
+does not act until the first clean fill ends. The hold and the demotion of
+section 7.2 act together. A demoted pair is held to one read in flight in any
+case.
 
 8  AXI4 Master Behaviour
 ========================
@@ -1605,6 +1630,7 @@ victim fill latency in the storm       every fill within 48        first cycle o
                                                                    its last R beat
 grant bound                            four fills                  grants to others while a pair waits         ``arbiter_r7``,
                                                                    (section 7.1), at most three                ``arbiter_random``,
+                                                                                                               ``arbiter_healthy_after_clear``,
                                                                                                                ``arbiter.sby``
 sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      ``top_scrub_sweep_busy``
                                        pipeline depth              port busy, fills in flight and N = 1        (scrubber build)
