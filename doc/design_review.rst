@@ -187,5 +187,32 @@ L1    The four pairs leave the block reset together   high      A pair is proven
                                                                 7.1 and 7.3). The cold-start burst holds the
                                                                 four demand fills only, and pair 0 keeps one
                                                                 read and no prefetch after each software
-                                                                reset.
+                                                                reset. Reviewed, with the findings in rows L2
+                                                                to L6.
+L2    The round-robin turn reaches an unproven pair   high      The RTL already left held requests, and         ``arbiter_held_turn``, ``arbiter_random``,
+      that is held and still requests, while three              demoted requests with a read in flight, out of  ``arbiter.sby`` (induction),
+      proven pairs request. If the turn stays with              the choice and out of the demotion rule.        ``a_work_conserving`` in the arbiter checker
+      the held pair, no read is granted until its               Sections 7.1 and 7.2 now say that the turn and
+      read in flight ends, and the other pairs'                 the choice are made only among the pairs that
+      fills end up to 56 cycles after their request.            may be granted in the cycle. A read is granted
+      The four-grant property holds throughout,                 in every cycle in which AR is free and some
+      because no pair is granted.                               pair may be granted.
+L3    A healthy pair is unproven after every pair     medium    Only an unproven pair that has had an SLVERR    ``arbiter_healthy_after_clear``,
+      clear until its first fill ends. A second fill            or DECERR beat on a fill since its block or     ``arbiter_proven``, ``arbiter_r7``,
+      requested while the first one is in flight is             pair reset is held. The AXI master reports      ``arbiter.sby``, ``axi_master_traffic``
+      held, and it then waits through four or more              such beats to the arbiter, which keeps one
+      grants to other pairs.                                    flag per pair. The no-prefetch rule still
+                                                                covers every unproven pair (section 7.3).
+L4    A fill answered EXOKAY is written and used      low       A fill that ends with no SLVERR or DECERR beat  ``axi_master_traffic`` (EXOKAY beats),
+      (section 4.5) but did not prove the pair,                 proves the pair, and EXOKAY beats count as      ``arbiter.sby``
+      which then lost its prefetch and stayed held              OKAY.
+      with no event.
+L5    The cycle in which a pair becomes proven and    low       Section 7.3 gives both cycles as built. A pair  ``arbiter_proven``, ``arbiter_random``
+      whether the cycle of a read's last beat counts            is proven from the cycle after the last beat    against the model
+      as in flight were not given, so the grant                 of its clean fill, and a read is in flight up
+      order could not be modelled to the cycle.                 to and including the cycle of its last beat.
+L6    Section 7.3 said that a pair reset into an      low       The sentence now holds only while another pair  documentation only
+      error storm keeps at most one read. After a               is proven, and the case with no proven pair is
+      block reset or a reset of every pair no pair              stated.
+      is proven and the hold does not act.
 ====  ==============================================  ========  ==============================================  ============================================

@@ -156,14 +156,21 @@ Test                                Checks                                      
 ``arbiter_refill``                  refill timing, no refill from an overdraw to the pair      exists
                                     clear
 ``arbiter_reset``                   reset in mid-traffic                                       exists
-``arbiter_proven``                  rule L1, one read in flight for an unproven pair while     exists
-                                    another is proven, proof lost at the pair clear
+``arbiter_proven``                  rule L1, one read in flight for a failed unproven pair     exists
+                                    while another is proven, proof and failure lost at the
+                                    pair clear
+``arbiter_held_turn``               review row L2, a held pair at the round-robin turn while   exists
+                                    three pairs request, another pair granted in that cycle
+``arbiter_healthy_after_clear``     review row L3, a healthy pair after its pair clear asks    exists
+                                    for a second fill while its first is in flight, at most
+                                    three grants to others
 ``token_bucket_depth``              review row P8, depth lowered below the spent count and     exists
                                     raised back, against a spent-count model
 ``token_bucket_random``             the same model with random takes, clears, refill periods   exists
                                     and depth changes that do not go below the spent count
 ``axi_master_traffic``              AXI forms, interleaved R beats, write order,               exists
-                                    backpressure, from a random initial state
+                                    backpressure, clean fills with EXOKAY beats, from a
+                                    random initial state
 ``axi_master_rate``                 one AR per cycle, request to AR in one cycle, one store    exists
                                     per cycle
 ``axi_master_reset``                reset in mid-traffic                                       exists
