@@ -303,21 +303,36 @@ module mln_store_buffer
     sb_arb_rd_req_o.addr  = load_addr_q;
   end
 
-  // Lane select, shift and zero extension of the returned beat
-  logic [XLEN-1:0] load_lane;
-  logic [XLEN-1:0] load_shifted;
-  logic [XLEN-1:0] load_data;
-  logic            load_error;
+  // Lane select, shift and zero extension of the returned beat. The offset
+  // and size come from flops loaded while the load requests its read, which
+  // keeps the head pointer's entry select off the R data path. Only one load
+  // is out at a time, so they hold until its beat.
+  logic            [     3:0] load_offset_q;
+  mln_size_e                  load_lane_size_q;
+  logic            [XLEN-1:0] load_lane;
+  logic            [XLEN-1:0] load_shifted;
+  logic            [XLEN-1:0] load_data;
+  logic                       load_error;
 
-  assign load_lane    = head_entry.addr[3] ? axi_sb_rd_rsp_i.data[AXI_DATA_W-1:XLEN]
-                                           : axi_sb_rd_rsp_i.data[XLEN-1:0];
-  assign load_shifted = load_lane >> {head_entry.addr[2:0], 3'b000};
-  assign load_error = axi_sb_rd_rsp_i.resp[1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_offset_q    <= '0;
+      load_lane_size_q <= SIZE_1;
+    end else if (load_valid) begin
+      load_offset_q    <= issue_entry.addr[3:0];
+      load_lane_size_q <= issue_entry.size;
+    end
+  end
 
-  // The default arm is reached only by an unknown size, as before the first
-  // reset edge, and passes the X on to the load data.
+  assign load_lane    = load_offset_q[3] ? axi_sb_rd_rsp_i.data[AXI_DATA_W-1:XLEN]
+                                         : axi_sb_rd_rsp_i.data[XLEN-1:0];
+  assign load_shifted = load_lane >> {load_offset_q[2:0], 3'b000};
+  assign load_error   = axi_sb_rd_rsp_i.resp[1];
+
+  // The default arm is reached only by an unknown size and passes the X on
+  // to the load data
   always_comb begin
-    case (head_entry.size)
+    case (load_lane_size_q)
       SIZE_1:  load_data = {56'b0, load_shifted[7:0]};
       SIZE_2:  load_data = {48'b0, load_shifted[15:0]};
       SIZE_4:  load_data = {32'b0, load_shifted[31:0]};
@@ -403,10 +418,8 @@ module mln_store_buffer
         replay_q.error    <= 1'b0;
         replay_q.data     <= '0;
       end
-      if (load_issue) begin
-        replay_q.valid <= 1'b1;
-      end else if (replay_free || replay_diverge) begin
-        replay_q.valid <= 1'b0;
+      if (load_issue || replay_free || replay_diverge) begin
+        replay_q.valid <= load_issue;
       end
       if (load_done) begin
         replay_q.error <= load_error;

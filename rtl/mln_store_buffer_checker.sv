@@ -42,6 +42,8 @@ module mln_store_buffer_checker
   input logic                         replay_hit,
   input logic                         replay_diverge,
   input logic                         sb_core_irq_defer_o,
+  input logic          [         3:0] load_offset_q,
+  input mln_size_e                    load_lane_size_q,
   input logic                         sb_ctrl_replay_fault_o
 );
 
@@ -149,6 +151,11 @@ module mln_store_buffer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_done |-> !$isunknown(entry_q[head_q[SB_IDX_W-1:0]].size))
   else $error("device load answered with an unknown size");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_done |-> (load_offset_q == entry_q[head_q[SB_IDX_W-1:0]].addr[3:0])
+        && (load_lane_size_q == entry_q[head_q[SB_IDX_W-1:0]].size))
+  else $error("device load beat placed with another entry's offset or size");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sb_arb_rd_req_o.valid |-> (sb_arb_rd_req_o.addr == entry_q[issue_idx].addr)

@@ -38,6 +38,8 @@ module mln_store_buffer_binds;
     .replay_hit            (replay_hit),
     .replay_diverge        (replay_diverge),
     .sb_core_irq_defer_o   (sb_core_irq_defer_o),
+    .load_offset_q         (load_offset_q),
+    .load_lane_size_q      (load_lane_size_q),
     .sb_ctrl_replay_fault_o(sb_ctrl_replay_fault_o)
   );
 
