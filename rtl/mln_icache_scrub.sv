@@ -312,12 +312,14 @@ module mln_icache_scrub
   // while the queue has room for it and for every read ahead of it. The
   // queued findings and the reads in F3 and F4 are summed a cycle ahead,
   // because the acknowledge that depends on the sum reaches the array enables.
+  // A read leaving F3 is counted whether or not it found a fault, since its
+  // finding depends on the row writes of the same cycle and is too late here.
   logic [FIND_CNT_W:0] claimed;
   logic [FIND_CNT_W:0] claim_next;
   logic [FIND_CNT_W:0] claim_q;
 
   assign claim_next = (FIND_CNT_W + 1)'(count_next) + (FIND_CNT_W + 1)'(f2_valid_q) +
-      (FIND_CNT_W + 1)'(finding_valid);
+      (FIND_CNT_W + 1)'(f3_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) claim_q <= '0;
