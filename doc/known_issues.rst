@@ -43,8 +43,8 @@ figure and the make target that measured it.
 =======================================  ===========  ========================================  ===============
 Target                                   Requirement  Best figure                               Measured by
 =======================================  ===========  ========================================  ===============
-Clock of the full build at the slow      575 MHz      SYNTH_KNOWN                               ``make synth``
-corner
+Clock of the full build at the slow      575 MHz      worst setup slack -28.5 ps on this        ``make synth``
+corner                                                release, -14.7 ps one change before it
 =======================================  ===========  ========================================  ===============
 
 Two rounds of RTL changes were made for the clock (section 5 of the synthesis

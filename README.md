@@ -101,7 +101,7 @@ that produced it; the targets are the requirements' figures.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Clock | 575 MHz (1739 ps) at the slow corner | SYNTH_FIGURE | `make synth` |
+| Clock | 575 MHz (1739 ps) at the slow corner | missed: full build worst setup slack -28.5 ps (best -14.7 ps one change earlier), 192,155 cells, 83,377 um2 with macros, synthesis only; base build +24.0 ps | `make synth` |
 | Fetch hit | one fetch per cycle, three-cycle latency | three cycles, back to back, in every build | `make test` (`top_target_hit_latency`, `top_target_hit_latency_full`) |
 | Single-bit data error on a hit, idle system | corrected instruction within 32 cycles | 25 to 26 cycles | `make test` (`top_target_corrected_32`) |
 | Mismatch to both cores restarted, AXI waits excluded | within 120 cycles | worst 93 cycles over 56 restarts in the rollback and full builds, 91 to 93 with the scrubber at N = 1 | `make test` (`top_target_restart_120`, `top_target_restart_120_full`, `top_scrub_restart_120`) |
