@@ -122,4 +122,13 @@ from X were not run.
 
 `doc/known_issues.rst` keeps the full list. In short:
 
-KNOWN_SHORT
+- The full build misses 575 MHz in synthesis at the slow corner (worst setup
+  slack -28.5 ps, `make synth`), and thousands of endpoints hold less than 10%
+  of the period. Two rounds of RTL changes did not close it.
+- Layout (`make pnr`), routed-netlist equivalence and the gate-level test from
+  X have not been run, so the block is not ready for tape-out.
+- The golden file and the scrubber have concurrent assertions in simulation
+  but no formal proof.
+- The victim fill latency in the storm meets 48 cycles with no margin on some
+  seeds, and the restart figure under random AXI backpressure (not the
+  specification's measure) reached 139 cycles.
