@@ -169,15 +169,18 @@ P8    A bucket of depth 8 has three tokens spent,     low       The bucket keeps
 5  Reviews of Later Changes
 ===========================
 
-Changes made after the built units were reviewed are listed here as draft
-rows, each to be checked by a reviewer who had no part in it. The table below
-gives the failing case that led to each change, the change and its tests.
+Changes of the architecture made after the built units were reviewed are
+listed here. Rule L1 was given, with the requirements and the changed
+sections of the specification, to a reviewer who had no part in it. Rows L2
+to L6 are that reviewer's findings, each fixed in the RTL or the
+specification. The table below gives the failing case that led to each
+change, the change and its tests.
 
 ====  ==============================================  ========  ==============================================  ============================================
 Row   Failing case                                    Severity  Fix                                             Covered by
 ====  ==============================================  ========  ==============================================  ============================================
 L1    The four pairs leave the block reset together   high      A pair is proven by its first fill that ends    ``arbiter_proven``, ``arbiter_random``,
-      in the pair 0 storm, and all eight fill slots             with every beat OKAY, and loses the proof at    ``arbiter.sby`` (induction),
+      in the pair 0 storm, and all eight fill slots             without an error beat, and loses the proof at    ``arbiter.sby`` (induction),
       request within three cycles, before pair 0                the block reset and at its pair clear. An       ``axi_master_traffic``, ``top_r6_storm``,
       has seen an error. Eight fills of four beats              unproven pair makes no next-line prefetch.      ``top_target_storm``
       share one R channel behind a 20-cycle read                While some pair is proven, an unproven pair is
