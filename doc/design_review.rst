@@ -180,7 +180,7 @@ change, the change and its tests.
 Row   Failing case                                    Severity  Fix                                             Covered by
 ====  ==============================================  ========  ==============================================  ============================================
 L1    The four pairs leave the block reset together   high      A pair is proven by its first fill that ends    ``arbiter_proven``, ``arbiter_random``,
-      in the pair 0 storm, and all eight fill slots             without an error beat, and loses the proof at    ``arbiter.sby`` (induction),
+      in the pair 0 storm, and all eight fill slots             with no error beat, and loses the proof at      ``arbiter.sby`` (induction),
       request within three cycles, before pair 0                the block reset and at its pair clear. An       ``axi_master_traffic``, ``top_r6_storm``,
       has seen an error. Eight fills of four beats              unproven pair makes no next-line prefetch.      ``top_target_storm``
       share one R channel behind a 20-cycle read                While some pair is proven, an unproven pair is
