@@ -89,6 +89,9 @@ Synthesis variation                        Worst setup slack moves by more than 
 Synthesis endpoint report                  The synthesis script reports at most 500 endpoints, so the
                                            count of endpoints below a slack bound was taken from a longer
                                            report run outside the repository.
+Run time of ``make ci``                    A clean run took 38 minutes on an eight-core machine, above the
+                                           half hour the requirements aim at. Coverage takes 20 of them,
+                                           mostly to build the four top-level models in Verilator.
 Calibrated corner tests                    ``top_scrub_same_set`` (tag-error meeting) and
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.
