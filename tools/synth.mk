@@ -9,10 +9,11 @@ SYN_SDC     ?= syn/mln_dcls_top.sdc
 SYN_DIR      = $(BUILD)/synth
 SYN_THREADS ?= $(JOBS)
 SYN_UNITS   ?= mln_pair mln_fill_arbiter mln_axi_master mln_fault_unit
+SYN_MARGIN  ?= 174
 
 # Titles written by the script, checked after every run
 SYN_AREA_SECTIONS   = Results Cells Memories "Design rules"
-SYN_TIMING_SECTIONS = "Setup summary" "Setup paths" "Setup endpoints" "Layout estimate" Hold
+SYN_TIMING_SECTIONS = "Setup summary" "Setup paths" "Setup endpoints" "Margin groups" "Layout estimate" Hold
 
 .PHONY: synth-units
 
@@ -28,7 +29,7 @@ synth-%:
 	@mkdir -p $(SYN_DIR)
 	@rm -f $(SYN_DIR)/$*.v $(SYN_DIR)/$*.area.rpt $(SYN_DIR)/$*.timing.rpt
 	@echo "synthesis of $*, log in $(SYN_DIR)/$*.log"
-	@SYN_THREADS=$(SYN_THREADS) $(SYN_BIN) $(SYN_SCRIPT) $* $(SYN_LIST) $(SYN_SDC) $(SYN_DIR) \
+	@SYN_THREADS=$(SYN_THREADS) SYN_MARGIN=$(SYN_MARGIN) $(SYN_BIN) $(SYN_SCRIPT) $* $(SYN_LIST) $(SYN_SDC) $(SYN_DIR) \
 	  > $(SYN_DIR)/$*.log 2>&1 \
 	  || { tail -20 $(SYN_DIR)/$*.log; echo "FAIL synthesis of $*"; exit 1; }
 	@grep -qs "^module $*" $(SYN_DIR)/$*.v \
@@ -47,6 +48,10 @@ synth-%:
 	grep -q "^Endpoint" $(SYN_DIR)/$*.timing.rpt || slack=none; \
 	grep -h "\[FLOW-040\]" $(SYN_DIR)/$*.log | sed 's/^Note: //'; \
 	echo "$*: $$cells cells, area $$area um2, worst setup slack $$slack ps"; \
+	below=$$(awk '/^endpoints below margin/ { print $$4; exit }' $(SYN_DIR)/$*.timing.rpt); \
+	case $$below in ''|*[!0-9]*) echo "FAIL $*: no margin count"; exit 1;; esac; \
+	echo "$*: $$below endpoints below the $(SYN_MARGIN) ps margin, worst groups:"; \
+	sed -n '/^endpoints below margin/,/^$$/p' $(SYN_DIR)/$*.timing.rpt | sed -n '2,11p'; \
 	case $$slack in ''|none|*[!-0-9.]*) echo "FAIL $*: no timed path"; exit 1;; esac; \
 	awk -v slack=$$slack 'BEGIN { exit !(slack + 0 >= 0) }' \
 	  || { echo "FAIL $*: negative setup slack"; exit 1; }; \

@@ -20,6 +20,12 @@ if {[info exists env(SYN_THREADS)] && $env(SYN_THREADS) ne ""} {
 }
 set_thread_count $threads
 
+# Endpoints with less slack than this are listed and grouped (10% of the period)
+set margin 174
+if {[info exists env(SYN_MARGIN)] && $env(SYN_MARGIN) ne ""} {
+  set margin $env(SYN_MARGIN)
+}
+
 set netlist     $out_dir/$top.v
 set area_rpt    $out_dir/$top.area.rpt
 set timing_rpt  $out_dir/$top.timing.rpt
@@ -113,6 +119,63 @@ proc note {file text} {
   close $channel
 }
 
+# Unit of a pin: its instance path without the pair index and the cell
+proc unit_of {pin} {
+  set name [lindex [split $pin /] 0]
+  set parts [split $name .]
+  if {[llength $parts] < 2} {
+    return "ports"
+  }
+  set unit {}
+  foreach part [lrange $parts 0 end-1] {
+    if {![regexp {^g_pair\[[0-9]+\]$} $part]} {
+      lappend unit $part
+    }
+  }
+  if {[llength $unit] == 0} {
+    return "top"
+  }
+  return [join $unit .]
+}
+
+# Count and group the endpoints of the last section by start and end unit.
+# A line that is neither blank, a title nor an endpoint stops the run.
+proc margin_groups {file margin} {
+  set channel [open $file r]
+  set lines [split [read $channel] \n]
+  close $channel
+  set start [lsearch -glob $lines "# Setup endpoints below margin*"]
+  set count 0
+  array set groups {}
+  foreach line [lrange $lines [expr {$start + 2}] end] {
+    if {$line eq "" || [string match "#*" $line]} {
+      continue
+    }
+    if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack from]} {
+      puts stderr "unparsed endpoint line: $line"
+      exit 3
+    }
+    incr count
+    set key "[unit_of $from] -> [unit_of $end]"
+    if {![info exists groups($key)]} {
+      set groups($key) [list 0 $slack]
+    }
+    lassign $groups($key) number worst
+    set groups($key) [list [expr {$number + 1}] [expr {min($worst, $slack)}]]
+  }
+
+  section $file "Margin groups"
+  note $file "endpoints below margin $count"
+  set rows {}
+  foreach key [array names groups] {
+    lappend rows [list $key {*}$groups($key)]
+  }
+  foreach row [lsort -integer -decreasing -index 1 $rows] {
+    lassign $row key number worst
+    note $file [format "%7d  %8.1f  %s" $number $worst $key]
+  }
+}
+
 # Area and cells
 file delete -force $area_rpt
 section $area_rpt "Results"
@@ -131,8 +194,9 @@ report_worst_slack -max -digits 1 >> $timing_rpt
 report_tns -max -digits 1 >> $timing_rpt
 section $timing_rpt "Setup paths"
 report_checks -path_count 20 -digits 1 >> $timing_rpt
-section $timing_rpt "Setup endpoints"
-report_checks -path_count 500 -format end -digits 1 >> $timing_rpt
+section $timing_rpt "Setup endpoints below margin ($margin ps)"
+report_checks -slack_max $margin -path_count 1000000 -format end -digits 1 >> $timing_rpt
+margin_groups $timing_rpt $margin
 section $timing_rpt "Layout estimate"
 report_estimate -path_count 4 >> $timing_rpt
 section $timing_rpt "Hold"
