@@ -6,7 +6,15 @@ syn_default_goal := $(.DEFAULT_GOAL)
 
 SYN_LIST    ?= $(RTL_F)
 SYN_SDC     ?= syn/mln_dcls_top.sdc
-SYN_DIR      = $(BUILD)/synth
+SYN_BUILD   ?= full
+SYN_DIR      = $(BUILD)/synth$(if $(filter full,$(SYN_BUILD)),,-$(SYN_BUILD))
+
+# Parameters of the four builds of the top
+SYN_PARAMS_base     = ROLLBACK_EN=0 SCRUBBER_EN=0
+SYN_PARAMS_rollback = ROLLBACK_EN=1 SCRUBBER_EN=0
+SYN_PARAMS_scrubber = ROLLBACK_EN=0 SCRUBBER_EN=1
+SYN_PARAMS_full     = ROLLBACK_EN=1 SCRUBBER_EN=1
+SYN_PARAMS          = $(if $(filter $(TOP),$*),$(SYN_PARAMS_$(SYN_BUILD)))
 SYN_THREADS ?= $(JOBS)
 SYN_UNITS   ?= mln_pair mln_fill_arbiter mln_axi_master mln_fault_unit
 SYN_MARGIN  ?= 174
@@ -15,11 +23,17 @@ SYN_MARGIN  ?= 174
 SYN_AREA_SECTIONS   = Results Cells Memories "Design rules"
 SYN_TIMING_SECTIONS = "Setup summary" "Setup paths" "Setup endpoints" "Margin groups" "Layout estimate" Hold
 
-.PHONY: synth-units
+.PHONY: synth-units synth-builds
 
 synth: synth-$(TOP)
 
 synth-units: $(addprefix synth-,$(SYN_UNITS))
+
+# Every build of the top, one after the other; each passes or fails alone
+synth-builds:
+	@status=0; for build in base rollback scrubber full; do \
+	  $(MAKE) --no-print-directory synth SYN_BUILD=$$build || status=1; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # One top: run, then check netlist, sections and slack
@@ -28,8 +42,8 @@ synth-units: $(addprefix synth-,$(SYN_UNITS))
 synth-%:
 	@mkdir -p $(SYN_DIR)
 	@rm -f $(SYN_DIR)/$*.v $(SYN_DIR)/$*.area.rpt $(SYN_DIR)/$*.timing.rpt
-	@echo "synthesis of $*, log in $(SYN_DIR)/$*.log"
-	@SYN_THREADS=$(SYN_THREADS) SYN_MARGIN=$(SYN_MARGIN) $(SYN_BIN) $(SYN_SCRIPT) $* $(SYN_LIST) $(SYN_SDC) $(SYN_DIR) \
+	@echo "synthesis of $*$(if $(SYN_PARAMS), ($(SYN_PARAMS))), log in $(SYN_DIR)/$*.log"
+	@SYN_THREADS=$(SYN_THREADS) SYN_MARGIN=$(SYN_MARGIN) SYN_PARAMS="$(SYN_PARAMS)" $(SYN_BIN) $(SYN_SCRIPT) $* $(SYN_LIST) $(SYN_SDC) $(SYN_DIR) \
 	  > $(SYN_DIR)/$*.log 2>&1 \
 	  || { tail -20 $(SYN_DIR)/$*.log; echo "FAIL synthesis of $*"; exit 1; }
 	@grep -qs "^module $*" $(SYN_DIR)/$*.v \

@@ -88,7 +88,15 @@ foreach line [split [read $list_channel] \n] {
 }
 close $list_channel
 
-read_rtl -top $top -define MLN_ASAP7_MACROS $sources
+# Build parameters of the top, NAME=VALUE words
+set parameters {}
+if {[info exists env(SYN_PARAMS)]} {
+  foreach word $env(SYN_PARAMS) {
+    lappend parameters -parameter $word
+  }
+}
+
+read_rtl -top $top -define MLN_ASAP7_MACROS {*}$parameters $sources
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 read_sdc $sdc_file
