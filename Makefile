@@ -74,17 +74,22 @@ test: tools-check $(TOP_TEST_DEPS)
 # Proofs and protocol models
 # ----------------------------------------------------------------------------
 
-FORMAL_SBY := $(wildcard formal/*/*.sby)
+FORMAL_SBY   := $(wildcard formal/*/*.sby)
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_SBY)))
 
+# Proofs run side by side; each passes only on its own DONE (PASS) line
 formal:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_NAMES))
+	@echo "all $(words $(FORMAL_NAMES)) proofs passed"
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for sby in $(FORMAL_SBY); do \
-	  name=$$(basename $$sby .sby); \
-	  echo "proof $$name"; \
-	  sby -f -d $(BUILD)/formal/$$name $$sby > $(BUILD)/formal/$$name.log 2>&1 \
-	    || { tail -20 $(BUILD)/formal/$$name.log; echo "FAIL $$name"; exit 1; }; \
-	  grep -q "DONE (PASS" $(BUILD)/formal/$$name.log || { echo "FAIL $$name"; exit 1; }; \
-	done; echo "all proofs passed"
+	@sby=$(filter %/$*.sby,$(FORMAL_SBY)); test -n "$$sby" || { echo "FAIL no proof $*"; exit 1; }; \
+	start=$$(date +%s); \
+	sby -f -d $(BUILD)/formal/$* $$sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/$*.log; echo "FAIL $*"; exit 1; }; \
+	grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { echo "FAIL $*"; exit 1; }; \
+	echo "proof $* passed in $$(( $$(date +%s) - start )) s"
 
 model:
 	sh model/run_models.sh $(BUILD)/model
