@@ -189,6 +189,17 @@ module mln_icache_tb;
   int                                  strict_latency_min;
   int                                  strict_latency_max;
 
+  // Fetches that must not hit a line or set being invalidated
+  bit                                  guard_armed;
+  bit                                  guard_by_set;
+  line_t                               guard_line;
+  addr_t                               guard_trigger;
+  int                                  guard_row;
+  cycle_t                              guard_from;
+  cycle_t                              guard_refill         [    line_t];
+  int                                  guard_checked;
+  cycle_t                              guard_accept;
+
   // ==========================================================================
   // Failure reporting
   // ==========================================================================
@@ -437,6 +448,33 @@ module mln_icache_tb;
   // Observation of one cycle
   // ==========================================================================
 
+  function automatic bit guarded(input line_t line);
+    if (guard_by_set) begin
+      return set_of_line(line) == set_of_line(guard_line);
+    end
+    return line == guard_line;
+  endfunction
+
+  // A fetch accepted after the invalidating read is answered only from a
+  // fill of its line that delivered a beat after that read
+  function automatic void check_guard(input mln_fetch_rec_t fetch, input cycle_t at);
+    line_t line = line_of(fetch.addr);
+    if (!guard_armed || guard_from == 0 || fetch.accept_cycle < guard_from || !guarded(line)) begin
+      return;
+    end
+    guard_checked++;
+    guard_accept = fetch.accept_cycle;
+    if (!guard_refill.exists(line) || at < guard_refill[line]) begin
+      fail($sformatf(
+           "fetch %0d at %h accepted in cycle %0d, after the invalidating read, answered in cycle %0d from the line being invalidated",
+           fetch.id,
+           fetch.addr,
+           fetch.accept_cycle,
+           at
+           ));
+    end
+  endfunction
+
   function automatic void check_response(input mln_fetch_rec_t fetch, input cycle_t at);
     int               latency = int'(at - fetch.accept_cycle);
     line_t            line = line_of(fetch.addr);
@@ -461,6 +499,7 @@ module mln_icache_tb;
     if (fetch.device && fetch.device_events != 1) begin
       fail($sformatf("%s raised %0d EVT_DEVICE_FETCH events", where, fetch.device_events));
     end
+    check_guard(fetch, at);
 
     if (icache_core_rsp.error) begin
       stat_error_rsp++;
@@ -1351,6 +1390,12 @@ module mln_icache_tb;
     slot = int'(axi_icache_rd_rsp.kind);
     beat = burst[slot].beat;
     last_fill_activity = at;
+    if (guard_armed && guard_from != 0 && burst[slot].grant_cycle >= guard_from) begin
+      line_t line = line_of(burst[slot].addr);
+      if (guarded(line) && !guard_refill.exists(line)) begin
+        guard_refill[line] = at;
+      end
+    end
     if (beat == 1) begin
       burst[slot].row_cycle[0] = at;
     end
@@ -1386,6 +1431,9 @@ module mln_icache_tb;
     stat_scrub_reads++;
     last_event_cycle     = at;
     last_scrub_ack_cycle = at;
+    if (guard_armed && guard_from == 0 && guard_row == int'(scrub_icache_req.row)) begin
+      guard_from = at + 1;
+    end
     snapshot_row(int'(scrub_icache_req.row), at);
   endfunction
 
@@ -1424,6 +1472,9 @@ module mln_icache_tb;
         !scrub_icache_req.valid && !scrub_pending(line);
     stat_expect_event += fetch.expect_event;
     outstanding.push_back(fetch);
+    if (guard_armed && guard_from == 0 && guard_row < 0 && fetch.addr == guard_trigger) begin
+      guard_from = at + 1;
+    end
   endfunction
 
   function automatic void observe_control(input cycle_t at);
@@ -2149,7 +2200,8 @@ module mln_icache_tb;
   // Fault injection
   // ==========================================================================
 
-  task automatic flip_data(input addr_t addr, input int count, output bit done);
+  task automatic flip_data(input addr_t addr, input int count, output bit done,
+                           input bit data_only = 1'b0);
     line_t                   line = line_of(addr);
     int                      row = int'(row_of(addr));
     int                      word = int'(addr[4:3]);
@@ -2166,8 +2218,12 @@ module mln_icache_tb;
     if (ways == '0) begin
       return;
     end
-    first = $urandom_range(ECC_CODE_W - 1);
+    first  = $urandom_range(ECC_CODE_W - 1);
     second = (first + $urandom_range(ECC_CODE_W - 1, 1)) % ECC_CODE_W;
+    if (data_only) begin
+      first  = $urandom_range(ECC_DATA_W - 1);
+      second = (first + $urandom_range(ECC_DATA_W - 1, 1)) % ECC_DATA_W;
+    end
     syndrome = code_column(first);
     if (count == 2) begin
       syndrome ^= code_column(second);
@@ -3349,6 +3405,154 @@ module mln_icache_tb;
   endtask
 
   // ==========================================================================
+  // Fetch right after an invalidate
+  // ==========================================================================
+
+  localparam int INVALIDATE_OFFSET_MAX = 6;
+
+  typedef enum int {
+    CAUSE_DATA_SINGLE,
+    CAUSE_DATA_DOUBLE,
+    CAUSE_TAG,
+    CAUSE_SCRUB_DATA,
+    CAUSE_SCRUB_TAG
+  } mln_invalidate_cause_e;
+
+  typedef enum int {
+    FOLLOW_SAME_WORD,
+    FOLLOW_OTHER_HALF,
+    FOLLOW_OTHER_LINE,
+    FOLLOW_SCRUB_READ
+  } mln_invalidate_follow_e;
+
+  function automatic longint unsigned fetch_error_events();
+    return stat_events[EVT_DATA_SINGLE] + stat_events[EVT_DATA_DOUBLE] + stat_events[EVT_TAG_PARITY];
+  endfunction
+
+  // Line A of a set is invalidated by a fetch or scrubber read, and a fetch
+  // or forced scrubber read of the same set follows offset steps later.
+  task automatic invalidate_case(input mln_invalidate_cause_e cause,
+                                 input mln_invalidate_follow_e follow, input int offset,
+                                 input int set);
+    bit              by_scrub = cause inside {CAUSE_SCRUB_DATA, CAUSE_SCRUB_TAG};
+    bit              tag_fault = cause inside {CAUSE_TAG, CAUSE_SCRUB_TAG};
+    int              word = $urandom_range(WORDS_PER_LINE - 1);
+    addr_t           line_a = hot_addr(0, set, word);
+    addr_t           other_half = hot_addr(0, set, (word + 4) % WORDS_PER_LINE);
+    addr_t           line_b = hot_addr(1, set, $urandom_range(WORDS_PER_LINE - 1));
+    addr_t           target;
+    string           label;
+    longint unsigned fetch_events;
+    longint unsigned scrub_events;
+    longint unsigned tokens;
+    longint unsigned refetches;
+    mln_scrub_req_t  scrub_read;
+    bit              done;
+
+    label = $sformatf("%s then %s at +%0d", cause.name(), follow.name(), offset);
+    warm(line_a);
+    warm(line_b);
+    tick(int'(SETTLE_CYCLES));
+
+    // Fault in line A, data bits only so that a stale word shows in the answer
+    case (cause)
+      CAUSE_DATA_SINGLE, CAUSE_SCRUB_DATA: flip_data(line_a, 1, done, 1'b1);
+      CAUSE_DATA_DOUBLE:                   flip_data(line_a, 2, done, 1'b1);
+      default:                             flip_tag(line_a, done);
+    endcase
+    if (!done) begin
+      fail($sformatf("%s: could not locate the way of %h", label, line_a));
+      return;
+    end
+
+    guard_armed   = 1'b1;
+    guard_by_set  = tag_fault;
+    guard_line    = line_of(line_a);
+    guard_trigger = line_a;
+    guard_row     = by_scrub ? int'(row_of(line_a)) : -1;
+    guard_from    = 0;
+    guard_checked = 0;
+    guard_refill.delete();
+    fetch_events = fetch_error_events();
+    scrub_events = stat_events[EVT_SCRUB_DATA] + stat_events[EVT_SCRUB_TAG];
+    tokens       = tokens_seen;
+    refetches    = stat_fills[RD_CLASS_REFETCH];
+
+    // Invalidating read in step 0, the follower in step offset
+    case (follow)
+      FOLLOW_SAME_WORD:  target = line_a;
+      FOLLOW_OTHER_HALF: target = other_half;
+      default:           target = line_b;
+    endcase
+    scrub_read = '{valid: 1'b1, forced: 1'b1, row: row_of(line_a)};
+    for (int i = 0; i <= offset; i++) begin
+      mln_script_step_t step = '{slot: -1, scrub: '0, fetch: 1'b0, fetch_addr: '0};
+      if (i == 0 && by_scrub) begin
+        step.scrub = scrub_read;
+      end else if (i == 0) begin
+        step.fetch      = 1'b1;
+        step.fetch_addr = line_a;
+      end
+      if (i == offset && follow == FOLLOW_SCRUB_READ) begin
+        step.scrub = scrub_read;
+      end else if (i == offset) begin
+        step.fetch      = 1'b1;
+        step.fetch_addr = target;
+      end
+      script.push_back(step);
+    end
+    wait_script();
+    wait_idle();
+    tick(int'(SCRUB_WINDOW));
+
+    // One report, by the read that found the fault
+    fetch_events = fetch_error_events() - fetch_events;
+    scrub_events = stat_events[EVT_SCRUB_DATA] + stat_events[EVT_SCRUB_TAG] - scrub_events;
+    expect_count($sformatf("%s: fetch error events", label), fetch_events, by_scrub ? 0 : 1);
+    expect_count($sformatf("%s: scrubber events", label), scrub_events, by_scrub ? 1 : 0);
+    expect_count($sformatf("%s: tokens", label), tokens_seen - tokens, by_scrub ? 0 : 1);
+    expect_count($sformatf("%s: error refetches", label), stat_fills[RD_CLASS_REFETCH] - refetches,
+                 by_scrub ? 0 : 1);
+    if (guard_from == 0) begin
+      fail($sformatf("%s: the invalidating read was never taken", label));
+    end
+    expect_count($sformatf("%s: followers checked", label), guard_checked,
+                 follow == FOLLOW_SCRUB_READ ? 0 : 1);
+    if (guard_checked != 0) begin
+      $display("%s: %s, follower accepted %0d cycles after the invalidating read", test_name,
+               label, guard_accept - guard_from + 1);
+    end
+    guard_armed = 1'b0;
+  endtask
+
+  // Each kind of invalidate followed in each of the next cycles by a fetch
+  // of the same word, of the line's other half, of another line of the set,
+  // or by a forced scrubber read of the row
+  task automatic test_invalidate_next();
+    int set = 0;
+    int cases = 0;
+    quick_grants();
+    for (int cause = CAUSE_DATA_SINGLE; cause <= CAUSE_SCRUB_TAG; cause++) begin
+      for (int follow = FOLLOW_SAME_WORD; follow <= FOLLOW_SCRUB_READ; follow++) begin
+        bit by_scrub = cause inside {CAUSE_SCRUB_DATA, CAUSE_SCRUB_TAG};
+        bit tag_fault = cause inside {CAUSE_TAG, CAUSE_SCRUB_TAG};
+        bit skip = follow == FOLLOW_OTHER_LINE && !tag_fault;
+        skip |= follow == FOLLOW_SCRUB_READ && by_scrub;
+        if (skip) begin
+          continue;
+        end
+        for (int offset = by_scrub ? 0 : 1; offset <= INVALIDATE_OFFSET_MAX; offset++) begin
+          invalidate_case(mln_invalidate_cause_e'(cause), mln_invalidate_follow_e'(follow), offset,
+                          set);
+          set = (set + 1) % CACHE_SETS;
+          cases++;
+        end
+      end
+    end
+    $display("%s: %0d cases", test_name, cases);
+  endtask
+
+  // ==========================================================================
   // Test selection and end of test
   // ==========================================================================
 
@@ -3455,6 +3659,7 @@ module mln_icache_tb;
       "probe_parity":          test_probe_parity();
       "error_ways":            test_error_ways();
       "refetch_error_beats":   test_refetch_error_beats();
+      "invalidate_next":       test_invalidate_next();
       default:                 $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
