@@ -96,6 +96,10 @@ if {[info exists env(SYN_PARAMS)]} {
   }
 }
 
+# Registers equal from reset on stay apart: the reset synchronizer and the
+# duplicated enable flops are copies on purpose, and equivalence needs them
+set_keep_registers
+
 read_rtl -top $top -define MLN_ASAP7_MACROS {*}$parameters $sources
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
@@ -156,7 +160,7 @@ proc margin_groups {file margin} {
   set count 0
   array set groups {}
   foreach line [lrange $lines [expr {$start + 2}] end] {
-    if {$line eq "" || [string match "#*" $line]} {
+    if {$line eq "" || [string match "#*" $line] || $line eq "no path is found"} {
       continue
     }
     if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack from]} {
