@@ -30,9 +30,17 @@ the scrubber                           concurrent assertions in simulation only
 2  Failing Tests
 ================
 
-No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
-empty. The runner reads that file, reports the tests listed in it as known
-issues and does not fail the run on them.
+The tests below fail today and are listed in ``dv/known_fail.list``. The
+runner reports them as known issues and does not fail the run on them.
+
+=================================  ========================================================
+Test                               Reason
+=================================  ========================================================
+``top_golden_writeback``,          A restore corrects golden words on their way to the
+``top_golden_writeback_full``      cores but does not write them back, so a single-bit
+                                   error is reported again by every restore, and in the
+                                   full build by later sweeps of the scrubber.
+=================================  ========================================================
 
 3  Missed Targets
 =================
@@ -78,6 +86,12 @@ Restart under backpressure                 The restart figure of section 14 excl
 Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
                                            word stays until a commit rewrites the word, and every restore
                                            reports it again.
+Golden register words under commits        In the full build a scrub write-back to a golden register word
+                                           is dropped when a commit writes the register file two cycles
+                                           after the read. A core that writes a register in nearly every
+                                           cycle keeps such a word uncorrected, and each sweep reports it
+                                           again (``top_golden_writeback_full`` saw four reports of one
+                                           f register word).
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Scrub sweep bound                          The bound's allowance of one cycle for each cache scrub event

@@ -328,6 +328,12 @@ Test                                      Checks                                
                                           event, HELD for a double flip, and a failed fill that
                                           ends inside the drain. The golden flips in DRAIN also
                                           run in the full build (``_full``).
+``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
+``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
+                                          restore reports each word once, the second restores
+                                          both with their logged value and no event. In the full
+                                          build the flips are made as the first restore starts,
+                                          and the later sweeps find nothing.
 ``top_rollback_programs_1``,              the four programs with eight shadow faults per pair on    exists
 ``top_rollback_programs_2``,              the fetch, data and retire channels, the first one of
 ``top_rollback_programs_quiet``,          a program with device loads on a load record. Each
@@ -486,8 +492,16 @@ No.  Counterexample                  Stimulus and expected result               
 7  Known Issues
 ===============
 
-No test is listed in ``dv/known_fail.list`` today. A test listed there stays
-in the suite, and ``make test`` reports it without failing.
+A test listed in ``dv/known_fail.list`` stays in the suite, and ``make test``
+reports it without failing. The table below lists them.
+
+==============================  ================================================================
+Test                            Reason
+==============================  ================================================================
+``top_golden_writeback``,       the restore does not write corrected golden words back, so every
+``top_golden_writeback_full``   restore reports a single-bit error again, and in the full build
+                                the scrubber reports a register-file word again on later sweeps
+==============================  ================================================================
 
 8  Cover Points
 ===============
