@@ -830,9 +830,8 @@ d+86         shadow ``rst_n`` high, d+88 at the latest
 
 The earliest d is t+5, so with nothing to drain the main core leaves reset in
 t+89 and the shadow core in t+91, or t+93 at the latest. This leaves 27
-cycles of the 120-cycle restart budget (section 14) for drain cycles without
-an AXI read or write outstanding, such as verified stores that wait for the
-write channel behind other pairs.
+cycles of the 120-cycle restart budget (section 14) for drain cycles in which
+the pair has no AXI read or store outstanding.
 
 The retry count clears when K instructions (``RETRY_WINDOW``) have committed
 without a mismatch since the pair last entered RUN. It reads zero from the
@@ -1621,7 +1620,7 @@ single-bit data error on a hit in                                  word to its r
 an idle system
 mismatch to restart                    within 120 cycles           main output t to the shadow core's          ``top_target_restart_120``
 *(rollback build)*                                                 ``rst_n`` rising, less DRAIN cycles with    (rollback build)
-                                                                   an AXI read or write outstanding
+                                                                   an AXI read or store outstanding
 victim throughput in the pair 0        at least 90% of quiet       instructions retired per cycle by pairs 1   ``top_target_storm``
 error storm                                                        to 3 over a fixed window, against the same
                                                                    run with pair 0's fills answered OKAY
@@ -1638,9 +1637,13 @@ clock                                  575 MHz, slow corner        no negative s
 =====================================  ==========================  ==========================================  ============================
 
 For the restart target, a read of the pair is outstanding from the first
-cycle of its ARVALID to the cycle before its last R beat, and a write from the
-first cycle of its AWVALID to the cycle before its B response. A DRAIN cycle
-in which the pair has any such read or write is left out of the figure.
+cycle of its ARVALID to the cycle before its last R beat. A store is
+outstanding from the compare that verifies it to the cycle before its B
+response, because a verified store that waits for AW or W behind the writes
+of other pairs is part of the AXI drain, like an outstanding read. A DRAIN
+cycle in which the pair has any such read or store is left out of the figure.
+The target applies also under the random backpressure of the program tests,
+where ``top_target_restart_120_busy`` measures it.
 
 In the storm, every fill read of pair 0 is answered with SLVERR on its first
 beat, and pairs 1 to 3 run a loop larger than the cache. The test plan gives

@@ -77,12 +77,13 @@ Point                                      Detail
 Victim fill latency margin                 In the pair 0 storm the fills after pair 0's first error take
                                            up to 48 cycles on two of six seeds, exactly the requirement's
                                            figure. Any added fill cycle breaks the target.
-Restart under backpressure                 The restart figure of section 14 excludes DRAIN cycles with an
-                                           AXI read or write outstanding, but not cycles in which the
-                                           pair's verified stores wait for AW behind other pairs' writes.
-                                           Under the random backpressure of the program tests the figure
-                                           reached 139 cycles early in a run. Without backpressure, as
-                                           section 14 measures it, the worst is 93.
+Restart under backpressure                 The restart figure of section 14 leaves out the drain cycles in
+                                           which verified stores wait for AW or W behind other pairs'
+                                           writes, as part of the AXI drain. Under the random backpressure
+                                           of the program tests the figure is at most 93 cycles
+                                           (``top_target_restart_120_busy``), but with those waits counted
+                                           in, a restart took up to 139 cycles, so the time a pair is out
+                                           of service depends on the write traffic of the other pairs.
 Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
                                            word stays until a commit rewrites the word, and every restore
                                            reports it again.

@@ -347,6 +347,9 @@ Test                                      Checks                                
 ``top_target_restart_120``,               target of 120 cycles: fourteen faults per pair on the     exists
 ``top_target_restart_120_full``           plain L2 timing, with and without bus traffic in the
                                           drain, ``restart worst N cycles`` in the log
+``top_target_restart_120_busy``,          the same target under the random backpressure of the      exists
+``top_target_restart_120_busy_full``      program tests, with verified stores waiting for AW or W
+                                          in some drains, counted as AXI drain
 ``top_rollback_retry_limit``              four faults on one instruction: retry count 1 to 3,       exists
                                           then HELD with ``irq_fatal_o`` and ``EVT_HELD``, the
                                           other pairs run on, and a pair reset reruns the program

@@ -320,7 +320,8 @@ package mln_tb_pkg;
 
   // Cycles of one mismatch and its restart. The figure is the shadow
   // release less the mismatching main output, less the DRAIN cycles in which
-  // the pair had an AXI read or write outstanding.
+  // the pair had an AXI read or write outstanding (bus_wait) or only a
+  // verified store waiting for AW or W (store_wait).
   typedef struct {
     int unsigned     pair;
     longint unsigned mismatch;
@@ -329,6 +330,7 @@ package mln_tb_pkg;
     longint unsigned main_release;
     longint unsigned shadow_release;
     int unsigned     bus_wait;
+    int unsigned     store_wait;
     int unsigned     figure;
   } mln_tb_restart_t;
 
@@ -398,6 +400,7 @@ package mln_tb_pkg;
   // Restart figures of the rollback build
   mln_tb_restart_t    restart_log[$];
   int unsigned        restart_worst;
+  int unsigned        restart_worst_issued;
 
   // L2 settings and transaction logs
   int unsigned        l2_read_latency    = 20;

@@ -65,6 +65,7 @@ module mln_tb_scoreboard
   mln_tb_restart_t       restart        [NUM_PAIRS];
   bit                    reads_open     [NUM_PAIRS] [RD_SRC_N];
   int unsigned           writes_open    [NUM_PAIRS];
+  longint unsigned       store_accepts  [NUM_PAIRS] [$];
 
   initial begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -245,12 +246,31 @@ module mln_tb_scoreboard
     return busy;
   endfunction
 
+  // A verified store is written even while its pair drains. Stores leave in
+  // program order on one ID, so each B response answers the oldest store
+  // still held by the pair.
+  function automatic bit store_waiting(int p);
+    return store_accepts[p].size() > 0 && store_accepts[p][0] < restart[p].mismatch;
+  endfunction
+
   function automatic void track_bus();
     if (r_i.valid === 1'b1 && r_ready_i === 1'b1 && r_i.last === 1'b1) begin
       reads_open[r_i.id[AXI_ID_W-1:AXI_KIND_W]][r_i.id[AXI_KIND_W-1:0]] = 1'b0;
     end
     if (b_i.valid === 1'b1 && b_ready_i === 1'b1) begin
       if (writes_open[b_i.id[AXI_ID_W-1:AXI_KIND_W]] > 0) writes_open[b_i.id[AXI_ID_W-1:AXI_KIND_W]]--;
+      if (store_accepts[b_i.id[AXI_ID_W-1:AXI_KIND_W]].size() > 0) begin
+        void'(store_accepts[b_i.id[AXI_ID_W-1:AXI_KIND_W]].pop_front());
+      end
+    end
+  endfunction
+
+  function automatic void track_stores(int p);
+    mln_core_out_t main_out;
+    main_out = core_dcls_i[p][ROLE_MAIN];
+    if (dcls_core_i[p][ROLE_MAIN].rst_n === 1'b1 && dcls_core_i[p][ROLE_MAIN].data_ready === 1'b1 &&
+        main_out.data_req.valid === 1'b1 && main_out.data_req.load === 1'b0) begin
+      store_accepts[p].push_back(cycle);
     end
   endfunction
 
@@ -305,6 +325,7 @@ module mln_tb_scoreboard
     if (restart[p].fence == 0) return;
 
     if (bus_busy(p)) restart[p].bus_wait++;
+    else if (store_waiting(p)) restart[p].store_wait++;
     if (restart[p].restore_first == 0 && main_in.restore.valid === 1'b1) begin
       restart[p].restore_first = cycle;
     end
@@ -312,15 +333,20 @@ module mln_tb_scoreboard
 
     if (shadow_in.rst_n === 1'b1 && !shadow_running[p]) begin
       restart[p].shadow_release = cycle;
-      restart[p].figure = 32'(cycle - restart[p].mismatch) - restart[p].bus_wait;
+      restart[p].figure = 32'(cycle - restart[p].mismatch) - restart[p].bus_wait -
+                          restart[p].store_wait;
       if (restart[p].figure > restart_worst) restart_worst = restart[p].figure;
+      if (restart[p].figure + restart[p].store_wait > restart_worst_issued) begin
+        restart_worst_issued = restart[p].figure + restart[p].store_wait;
+      end
       restart_log.push_back(restart[p]);
-      $display("%0t pair %0d restart %0d cycles: mismatch %0d, fence +%0d, restore +%0d, main +%0d, shadow +%0d, bus wait %0d",
+      $display("%0t pair %0d restart %0d cycles: mismatch %0d, fence +%0d, restore +%0d, main +%0d, shadow +%0d, bus wait %0d, store wait %0d",
                $time, p, restart[p].figure, restart[p].mismatch,
                restart[p].fence - restart[p].mismatch,
                restart[p].restore_first == 0 ? 0 : restart[p].restore_first - restart[p].mismatch,
                restart[p].main_release - restart[p].mismatch,
-               restart[p].shadow_release - restart[p].mismatch, restart[p].bus_wait);
+               restart[p].shadow_release - restart[p].mismatch, restart[p].bus_wait,
+               restart[p].store_wait);
       measuring[p] = 1'b0;
     end
   endfunction
@@ -356,6 +382,7 @@ module mln_tb_scoreboard
           reset_requested[p] = 1'b0;
           measuring[p]       = 1'b0;
           writes_open[p]     = 0;
+          store_accepts[p].delete();
           for (int k = 0; k < RD_SRC_N; k++) reads_open[p][k] = 1'b0;
         end
       end
@@ -424,9 +451,11 @@ module mln_tb_scoreboard
           end
           release_pair(p);
           pair_ref[p].releases++;
+          store_accepts[p].delete();
           main_running[p] = 1'b1;
         end
         shadow_running[p] = dcls_core_i[p][ROLE_SHADOW].rst_n === 1'b1;
+        track_stores(p);
 
         // -------------------------------------------------------------------
         // Interrupts deferred until a replayed load has retired

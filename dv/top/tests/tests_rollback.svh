@@ -14,6 +14,7 @@ task automatic run_rollback_test(string name, output bit found);
     "rollback_programs":             test_rollback_programs();
     "rollback_programs_bitflip":     test_rollback_programs_bitflip();
     "target_restart_120":            test_target_restart_120();
+    "target_restart_120_busy":       test_target_restart_120(1'b1);
     "rollback_retry_limit":          test_rollback_retry_limit();
     "rollback_retry_window":         test_rollback_retry_window();
     "rollback_block_reset_drain":    test_rollback_block_reset_drain();
