@@ -93,7 +93,7 @@ Row   Failing case                                    Severity  Fix             
 S1    A store waits for a full store buffer while     high      A store and the final record of its             ``pipeline.m``, pair checker assertion in
       its retire record has already been compared               instruction are presented together. The record  the ``mln_pair_tb`` tests,
       and committed. A rollback then restores past              is valid only in the cycle in which the store   ``pair_store_full_stall`` and
-      the store, which is never written.                        is accepted, and a checker asserts it.          ``top_store_buffer_full`` (planned)
+      the store, which is never written.                        is accepted, and a checker asserts it.          ``top_store_buffer_full``
 S2    Fills and prefetches are not verified, so a     high      Every fill and prefetch address is compared     ``icache_device``, ``icache_device_parity``,
       fetch or prefetch near the device region                  with the device region before a read is         ``top_program_device_regs``,
       reads device registers.                                   requested. A demand fetch there is answered     ``top_s2_device_prefetch``

@@ -151,8 +151,10 @@ Test                                Checks                                      
 ``pair_random_2``,                  two faults of random kind, on three seeds and from a
 ``pair_random_3``,                  random initial state
 ``pair_random_init``
-``pair_store_full_stall``           three back-to-back stores into a full buffer, fault while  planned
-                                    the third waits (counterexample 6)
+``pair_store_full_stall``           counterexample 6 at the pair: twelve back-to-back stores   exists
+                                    behind held write responses, eight taken and the ninth
+                                    waiting with its record held back, a shadow fault on the
+                                    waiting store, the eight written once in the first run
 ``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
                                     device load, slot PC equals the load's (counterexample 5)
 ``arbiter_random``                  random requests, weights and takes against a model, from   exists
@@ -282,7 +284,6 @@ Test                                      Checks                                
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
 ``top_second_error_drain``                corner case 4 in the base build                           planned
-``top_store_buffer_full``                 S1, counterexample 6                                      planned
 ``top_mismatch_restart_clean``            counterexample 7                                          planned
 ``top_rbreview_r3_replay_slverr``         R3, counterexample 3: a device load answered SLVERR and   exists
                                           a fetch mismatch while it is on the bus. The replay is
@@ -328,6 +329,13 @@ Test                                      Checks                                
                                           event, HELD for a double flip, and a failed fill that
                                           ends inside the drain. The golden flips in DRAIN also
                                           run in the full build (``_full``).
+``top_store_buffer_full``,                S1, counterexample 6: twelve stores back to back while    exists
+``top_store_buffer_full_base``            the L2 holds every write response, the ninth waits for
+                                          the full buffer and its shadow copy differs. The eight
+                                          buffered stores are written once before the restart,
+                                          and the rollback restores the state before the waiting
+                                          store, which is then written once. The base build reruns
+                                          the program and writes every store once more.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
@@ -484,7 +492,7 @@ No.  Counterexample                  Stimulus and expected result               
                                      mismatch before the load's record commits gives
                                      one bus read.
 6    store waiting for a full        three back-to-back stores, the L2 holds the       ``pair_store_full_stall``,
-     buffer is never written         first write response, shadow fault while the      ``top_store_buffer_full`` (both planned)
+     buffer is never written         first write response, shadow fault while the      ``top_store_buffer_full``
                                      third waits. Every store is written exactly
                                      once.
 7    stale shadow outputs after a    forced mismatch with nothing to drain. Exactly    ``pair_random``, ``top_mismatch``,

@@ -542,6 +542,8 @@ module mln_pair_tb;
   string       test_name;
   bit          clean_store_seen;
   int unsigned first_records_seen;
+  int unsigned full_wait;
+  int unsigned stores_taken;
 
   initial begin
     errors               = 0;
@@ -607,6 +609,17 @@ module mln_pair_tb;
         end
       end
       "fenced": random_program(200, 10);
+      "store_full": begin
+        for (int unsigned index = 0; index < 8; index++) begin
+          instructions.push_back(make_instr(INSTR_ALU, 1, 0));
+        end
+        for (int unsigned index = 0; index < 12; index++) begin
+          instructions.push_back(make_instr(INSTR_STORE, 1, 0));
+        end
+        for (int unsigned index = 0; index < 8; index++) begin
+          instructions.push_back(make_instr(INSTR_ALU, 1, 0));
+        end
+      end
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -738,6 +751,53 @@ module mln_pair_tb;
         if (first_write_response >= run_start[1])
           fail("cores released before the store was answered");
         if (fault_seen_cycle == NEVER) fail("fault never reached the shadow");
+      end
+
+      // ----------------------------------------------------------------------
+      "store_full": begin
+        // Write responses held, so eight stores fill the buffer and the ninth
+        // waits. The shadow's copy of the waiting store then differs.
+        write_ready_percent = 100;
+        write_latency_min   = 300;
+        write_latency_max   = 300;
+        full_wait           = 0;
+        while (full_wait < 4) begin
+          wait_cycles(1);
+          if (pair_core[ROLE_MAIN].rst_n && main_out.data_req.valid
+              && !pair_core[ROLE_MAIN].data_ready) begin
+            full_wait++;
+          end else begin
+            full_wait = 0;
+          end
+        end
+        stores_taken = 0;
+        foreach (seen_stores[position]) stores_taken += int'(seen_stores[position].pass == 0);
+        if ((stores_taken != 8) || (main_index != 16)) begin
+          fail($sformatf("store %0d waits after %0d stores were taken, expected store 16 after 8",
+                         main_index, stores_taken));
+        end
+        foreach (seen_records[position]) begin
+          if (seen_records[position].record.pc == instructions[main_index].pc) begin
+            fail("record of the waiting store presented before the store was taken");
+          end
+        end
+        arm_fault(FAULT_DATA, main_index, 0, 0);
+        wait_pass(1, 4000);
+        write_latency_min = 3;
+        write_latency_max = 10;
+        wait_program_done(20000);
+        if (fault_seen_cycle == NEVER) fail("fault never reached the shadow");
+        if ((mismatch_events != 1) || (mismatch_event_syndrome != 8'h02)) begin
+          fail($sformatf("%0d mismatch events, mask %h, expected one on the data channel",
+                         mismatch_events, mismatch_event_syndrome));
+        end
+        stores_taken = 0;
+        foreach (actual_write_pass[position]) begin
+          stores_taken += int'(actual_write_pass[position] == 0);
+        end
+        if (stores_taken != 8) begin
+          fail($sformatf("%0d stores written in the first pass", stores_taken));
+        end
       end
 
       // ----------------------------------------------------------------------

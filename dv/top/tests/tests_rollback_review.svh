@@ -607,6 +607,7 @@ endtask
 `include "tests/test_rbreview_replay_diverge.svh"
 `include "tests/test_rbreview_replay_multi_record.svh"
 `include "tests/test_golden_writeback.svh"
+`include "tests/test_store_buffer_full.svh"
 
 task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
@@ -623,6 +624,7 @@ task automatic run_rollback_review_test(string name, output bit found);
     "rbreview_replay_diverge":    test_rbreview_replay_diverge();
     "rbreview_replay_multi_record": test_rbreview_replay_multi_record();
     "golden_writeback":           test_golden_writeback();
+    "store_buffer_full":          test_store_buffer_full();
     default:                      found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
