@@ -30,9 +30,17 @@ the scrubber                           concurrent assertions in simulation only
 2  Failing Tests
 ================
 
-No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
-empty. The runner reads that file, reports the tests listed in it as known
-issues and does not fail the run on them.
+The tests below fail today and are listed in ``dv/known_fail.list``. The
+runner reports them as known issues and does not fail the run on them.
+
+=================================  ========================================================
+Test                               Reason
+=================================  ========================================================
+``top_golden_writeback``,          A restore corrects golden words on their way to the
+``top_golden_writeback_full``      cores but does not write them back, so a single-bit
+                                   error is reported again by every restore, and in the
+                                   full build by later sweeps of the scrubber.
+=================================  ========================================================
 
 3  Missed Targets
 =================
@@ -69,15 +77,22 @@ Point                                      Detail
 Victim fill latency margin                 In the pair 0 storm the fills after pair 0's first error take
                                            up to 48 cycles on two of six seeds, exactly the requirement's
                                            figure. Any added fill cycle breaks the target.
-Restart under backpressure                 The restart figure of section 14 excludes DRAIN cycles with an
-                                           AXI read or write outstanding, but not cycles in which the
-                                           pair's verified stores wait for AW behind other pairs' writes.
-                                           Under the random backpressure of the program tests the figure
-                                           reached 139 cycles early in a run. Without backpressure, as
-                                           section 14 measures it, the worst is 93.
+Restart under backpressure                 The restart figure of section 14 leaves out the drain cycles in
+                                           which verified stores wait for AW or W behind other pairs'
+                                           writes, as part of the AXI drain. Under the random backpressure
+                                           of the program tests the figure is at most 93 cycles
+                                           (``top_target_restart_120_busy``), but with those waits counted
+                                           in, a restart took up to 139 cycles, so the time a pair is out
+                                           of service depends on the write traffic of the other pairs.
 Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
                                            word stays until a commit rewrites the word, and every restore
                                            reports it again.
+Golden register words under commits        In the full build a scrub write-back to a golden register word
+                                           is dropped when a commit writes the register file two cycles
+                                           after the read. A core that writes a register in nearly every
+                                           cycle keeps such a word uncorrected, and each sweep reports it
+                                           again (``top_golden_writeback_full`` saw four reports of one
+                                           f register word).
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Scrub sweep bound                          The bound's allowance of one cycle for each cache scrub event
