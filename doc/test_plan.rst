@@ -85,12 +85,12 @@ Test                                Checks                                      
                                     when the fetch reports it
 ``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        exists
 ``icache_invalidate_next``,         data and tag parity errors found by a fetch or by a        exists
-``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles later
-                                    by a fetch of the same word, of the other half line or of
-                                    another line of the set, or by a forced scrubber read of
-                                    the row. A fetch accepted after the invalidating read is
-                                    answered only from a refill that started after it, with
-                                    the memory word, and the fault is reported once.
+``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles
+                                    later by a fetch of the same word, of the other half line
+                                    or of another line of the set, or by a forced scrubber
+                                    read of the row. A fetch accepted after the invalidating
+                                    read is answered only from a refill that started after
+                                    it, with the memory word, and the fault is reported once.
 ``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
 ``scrubber_interval_64``,           merge against models of the cache and golden file, in
 ``scrubber_interval_large``         both builds, at N = 1, 64 and 65535
@@ -283,8 +283,15 @@ Test                                      Checks                                
 ``top_target_storm_full``                 builds
 ``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
                                           reset
-``top_second_error_drain``                corner case 4 in the base build                           planned
-``top_mismatch_restart_clean``            counterexample 7                                          planned
+``top_second_error_drain``,               corner case 4 in the base build: a second mismatch, or a  exists
+``top_second_error_drain_fill``           fill that fails on its first beat, while the pair drains
+                                          after a mismatch. One ``EVT_MISMATCH``, one restart, the
+                                          failed fill ends inside the drain with its event, and
+                                          the bucket is full after the pair clear.
+``top_mismatch_restart_clean``,           counterexample 7: six mismatches of a resident loop with  exists
+``top_mismatch_restart_clean_rollback``   nothing to drain. Each restart has the shortest timing
+                                          of sections 6.3 and 6.5, and one ``EVT_MISMATCH`` is
+                                          counted for each fault.
 ``top_rbreview_r3_replay_slverr``         R3, counterexample 3: a device load answered SLVERR and   exists
                                           a fetch mismatch while it is on the bus. The replay is
                                           answered from the slot with the error flag, with one bus
@@ -456,7 +463,7 @@ No.  Corner case                             Tests
 3    mismatch in the middle of a write       ``top_mismatch_write_burst``, with verified stores held on
      burst                                   AW and W by backpressure when the mismatch latches, each
                                              written once, ``top_rbreview_write_burst``
-4    second error during rollback            ``message.m``, ``top_second_error_drain`` (planned),
+4    second error during rollback            ``message.m``, ``top_second_error_drain``,
                                              ``top_rbreview_second_<kind>_<state>``
 5    refetch that returns SLVERR or bad      ``icache_refetch_slverr``, ``icache_refetch_bad_again``,
      data again                              ``top_refetch_slverr``, ``top_refetch_bad_again``
@@ -496,7 +503,7 @@ No.  Counterexample                  Stimulus and expected result               
                                      third waits. Every store is written exactly
                                      once.
 7    stale shadow outputs after a    forced mismatch with nothing to drain. Exactly    ``pair_random``, ``top_mismatch``,
-     short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean`` (planned)
+     short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean``
                                      pair runs on.
 ===  ==============================  ================================================  ========================================
 

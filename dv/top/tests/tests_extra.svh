@@ -888,6 +888,7 @@ endtask
 `include "tests/test_target_hit_latency.svh"
 `include "tests/test_target_corrected_32.svh"
 `include "tests/test_target_storm.svh"
+`include "tests/test_mismatch_restart_clean.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1'b1;
@@ -908,6 +909,7 @@ task automatic run_extra_test(input string name, output bit found);
     "target_hit_latency":            test_target_hit_latency();
     "target_corrected_32":           test_target_corrected_32();
     "target_storm":                  test_target_storm();
+    "mismatch_restart_clean":        test_mismatch_restart_clean();
     default:                         found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin

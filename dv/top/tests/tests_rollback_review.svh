@@ -608,6 +608,7 @@ endtask
 `include "tests/test_rbreview_replay_multi_record.svh"
 `include "tests/test_golden_writeback.svh"
 `include "tests/test_store_buffer_full.svh"
+`include "tests/test_second_error_drain.svh"
 
 task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
@@ -625,6 +626,7 @@ task automatic run_rollback_review_test(string name, output bit found);
     "rbreview_replay_multi_record": test_rbreview_replay_multi_record();
     "golden_writeback":           test_golden_writeback();
     "store_buffer_full":          test_store_buffer_full();
+    "second_error_drain":         test_second_error_drain();
     default:                      found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
