@@ -81,9 +81,10 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            which verified stores wait for AW or W behind other pairs'
                                            writes, as part of the AXI drain. Under the random backpressure
                                            of the program tests the figure is at most 93 cycles
-                                           (``top_target_restart_120_busy``), but with those waits counted
-                                           in, a restart took up to 139 cycles, so the time a pair is out
-                                           of service depends on the write traffic of the other pairs.
+                                           (``top_target_restart_120_busy``). With those waits counted in,
+                                           a restart took up to 116 cycles in that test and 139 in an
+                                           earlier program test, so the time a pair is out of service
+                                           depends on the write traffic of the other pairs.
 Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
                                            word stays until a commit rewrites the word, and every restore
                                            reports it again.
