@@ -125,6 +125,18 @@ def candidates(path, seed):
                 break
 
 
+def located(row):
+    # A row holds the line that the run applies it to, found as the run
+    # finds it, so a line that edits have moved is not drawn a second time
+    path = pathlib.Path(row[1])
+    lines = [line.strip() for line in path.read_text().splitlines()] if path.exists() else []
+    number = int(row[2])
+    if number <= len(lines) and lines[number - 1] == row[5]:
+        return str(path), number
+    matches = [index for index, line in enumerate(lines, 1) if line == row[5]]
+    return (str(path), matches[0]) if len(matches) == 1 else None
+
+
 def unit_test(name):
     test = next((test for pattern, test in TESTS if re.match(pattern, name)), None)
     return test or sys.exit(f"draw: no unit test mapped for {name}")
@@ -146,7 +158,7 @@ def main():
     table = arguments.table
     lines = table.read_text().splitlines() if table.exists() else []
     rows = [line.split("\t") for line in lines if line.strip() and not line.startswith("#")]
-    taken = {(row[1], row[2]) for row in rows}
+    taken = {spot for spot in map(located, rows) if spot}
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     pool = {}
@@ -157,7 +169,7 @@ def main():
             continue
         unit_test(path.name)
         for number, kind, operator, old, new in candidates(path, arguments.seed):
-            if "\t" not in old and (str(path), str(number)) not in taken:
+            if "\t" not in old and (str(path), number) not in taken:
                 pool[f"{path}:{number}"] = (path, number, kind, operator, old, new)
 
     # The random source is a SHA-256 counter stream of the seed, so a draw repeats exactly
