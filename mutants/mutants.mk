@@ -6,6 +6,7 @@ PYTHON          ?= python3
 MUTANTS_TABLE   ?= mutants/table.tsv
 MUTANTS_ENABLED ?= mutants/enabled.list
 MUTANTS_WAIVED  ?= mutants/waived.list
+MUTANTS_EQUIV   ?= mutants/equivalent.list
 MUTANTS_BUILD   ?= $(BUILD)/mutants
 MUTANTS_COUNT   ?= 30
 MUTANTS_FILES   ?=
@@ -34,6 +35,6 @@ mutants: tools-check $(MUTANTS_DEPS)
 	@SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" SIM_PARAM="$(SIM_PARAM)" \
 	  SIM_RANDOM_INIT_MODULE="$(SIM_RANDOM_INIT_MODULE)" \
 	  $(PYTHON) scripts/mutants/run.py --table $(MUTANTS_TABLE) --enabled $(MUTANTS_ENABLED) \
-	  --waived $(MUTANTS_WAIVED) $(addprefix --tests ,$(MUTANTS_TESTS)) \
+	  --waived $(MUTANTS_WAIVED) --equivalent $(MUTANTS_EQUIV) $(addprefix --tests ,$(MUTANTS_TESTS)) \
 	  $(if $(MUTANTS_DEPS),--link $(TOP_BUILD)) --build $(MUTANTS_BUILD) --jobs $(JOBS) \
 	  --timeout $(MUTANTS_TIMEOUT)

@@ -6,6 +6,7 @@
 import argparse
 import collections
 import concurrent.futures
+import json
 import os
 import pathlib
 import re
@@ -22,9 +23,45 @@ FIELDS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "statu
 COPIED = ("rtl", "dv", "scripts", "formal")
 SIM_VARIABLES = ("SIM_RUN", "SIM_RANDOM_INIT", "SIM_RANDOM_INIT_MODULE")
 
-# A time-out is no kill, and a row whose line is gone leaves the table like one that does not build
+# A time-out is no kill, an equivalence proof that does not pass counts as a
+# survivor, and a row whose line is gone leaves the table like one that does
+# not build
 SUMMARY = {"killed": "killed", "survived": "survived", "timed out": "survived",
+           "equivalent": "equivalent", "not proved": "survived",
            "not built": "not built", "line gone": "not built"}
+
+# Miter of the unchanged and the mutated module, with a reset in the first
+# cycle and every output compared in every cycle
+MITER = """read_slang --top {module} {gold}
+rename {module} gold
+design -stash gold
+read_slang --top {module} {gate}
+rename {module} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
+hierarchy -top miter
+write_rtlil miter.il
+write_json miter.json
+"""
+
+PROOF = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+read_verilog -formal -sv equivalence.sv
+prep -top mutant_equivalence
+setundef -init -zero
+
+[files]
+miter.il
+equivalence.sv
+"""
 
 
 def entries(path):
@@ -101,12 +138,61 @@ def simulate(directory, test, timeout):
     return "passed" if code == 0 and clean else "failed"
 
 
+# ============================================================================
+# Equivalence proof
+# ============================================================================
+
+def prove(directory, row, gold, timeout):
+    # The flops without a reset start at zero in both copies, and the
+    # module's default parameters are used.
+    proof = directory / "equivalence"
+    proof.mkdir()
+    module = re.search(r"^\s*module\s+(\w+)", (directory / row["file"]).read_text(), re.M).group(1)
+    sources = [path.name for path in sorted((directory / "rtl").glob("*.sv"))
+               if not path.name.endswith("_checker.sv")]
+    script = MITER.format(module=module, gold=" ".join(str(gold / "rtl" / name) for name in sources),
+                          gate=" ".join(str((directory / "rtl" / name).resolve()) for name in sources))
+    (proof / "miter.ys").write_text(script)
+    with open(proof / "miter.log", "w") as log:
+        if subprocess.run(["yosys", "-q", "miter.ys"], cwd=proof, stdout=log,
+                          stderr=subprocess.STDOUT).returncode != 0:
+            return "not proved"
+
+    # Wrapper: reset asserted in the first cycle, no output difference ever
+    ports = json.loads((proof / "miter.json").read_text())["modules"]["miter"]["ports"]
+    inputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "input"]
+    reset = [name for name, _ in inputs if re.fullmatch(r"in_rst_n\w*", name)]
+    declarations = ",\n".join(f"    input logic [{width - 1}:0] {name}" for name, width in inputs)
+    connections = ", ".join(f".{name}({name})" for name, _ in inputs)
+    assumption = "".join(f"    if ($initstate) assume (!{name});\n" for name in reset)
+    (proof / "equivalence.sv").write_text(
+        f"module mutant_equivalence (\n{declarations}\n);\n"
+        f"  logic trigger;\n"
+        f"  miter u_miter ({connections}, .trigger(trigger));\n"
+        f"  always @* begin\n{assumption}    assert (!trigger);\n  end\n"
+        f"endmodule\n")
+    (proof / "equivalence.sby").write_text(PROOF)
+    with open(proof / "sby.log", "w") as log:
+        process = subprocess.Popen(["sby", "-f", "equivalence.sby"], cwd=proof, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "not proved"
+    text = (proof / "sby.log").read_text(errors="replace")
+    return "equivalent" if process.returncode == 0 and "DONE (PASS" in text else "not proved"
+
+
 def run_mutant(row, test, arguments):
     directory = arguments.build / row["id"]
     if not prepare(directory, row, arguments.link):
         return "line gone"
     if not builds(directory):
         return "not built"
+    if row["id"] in arguments.equivalent:
+        return prove(directory, row, (arguments.build / "baseline").resolve(), arguments.timeout)
     result = simulate(directory, test, arguments.timeout)
     return {"passed": "survived", "failed": "killed"}.get(result, result)
 
@@ -120,6 +206,7 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("mutants/table.tsv"))
     parser.add_argument("--enabled", type=pathlib.Path, default=pathlib.Path("mutants/enabled.list"))
     parser.add_argument("--waived", type=pathlib.Path, default=pathlib.Path("mutants/waived.list"))
+    parser.add_argument("--equivalent", type=pathlib.Path, default=pathlib.Path("mutants/equivalent.list"))
     parser.add_argument("--tests", type=pathlib.Path, action="append", default=[])
     parser.add_argument("--link", action="append", default=[])
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("build/mutants"))
@@ -138,6 +225,10 @@ def main():
     waived = {words[0]: words[1:] for words in entries(arguments.waived)}
     if len(waived) > 2 or not all(waived.values()):
         sys.exit(f"run: {arguments.waived} allows at most two rows, each with a reason")
+    equivalent = {words[0]: words[1:] for words in entries(arguments.equivalent)}
+    if not all(equivalent.values()) or set(equivalent) & set(waived):
+        sys.exit(f"run: each row of {arguments.equivalent} needs a reason and no waiver")
+    arguments.equivalent = set(equivalent)
     lines = arguments.table.read_text().splitlines()
     chosen = {index: dict(zip(FIELDS, line.split("\t") + [""])) for index, line in enumerate(lines)
               if line.strip() and not line.startswith("#") and line.split("\t")[7] in enabled}
@@ -174,8 +265,9 @@ def main():
         waiver = " (waived)" if survived and row["id"] in waived else ""
         if survived and not waiver:
             failing.append(row["id"])
-        print(f"{row['id']}  {row['status']:<9}  {row['file']}:{row['line']}  {row['operator']}{waiver}")
-    print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['not built']} not built")
+        print(f"{row['id']}  {row['status']:<10}  {row['file']}:{row['line']}  {row['operator']}{waiver}")
+    print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['equivalent']} equivalent, "
+          f"{counts['not built']} not built")
     if failing:
         print(f"survivors not waived: {' '.join(failing)}")
     return 1 if failing else 0
