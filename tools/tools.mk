@@ -20,3 +20,5 @@ EQ_BIN                 ?= eqcheck
 
 TOOL_CHECK              = $(SIM_BIN) $(SYN_BIN)
 include tools/synth.mk
+include tools/eq.mk
+include tools/gate.mk
