@@ -4,6 +4,7 @@
 # ============================================================================
 # Usage: equiv.sh TOP FILE_LIST NETLIST STAGES_DIR WORK_DIR
 # EQ_PARAMS holds the top's parameters as NAME=VALUE words, as synthesis took them.
+# EQ_CONTROL_RULE=off drops the check for pulses on clocks and clears.
 # Prints one result line and exits 0 only on a proof of equivalence.
 
 set -u
@@ -23,6 +24,7 @@ budget=${EQ_BUDGET_S:-1800}
 syn_bin=${SYN_BIN:-gatesyn}
 eq_bin=${EQ_BIN:-eqcheck}
 params=${EQ_PARAMS:-}
+control_rule=${EQ_CONTROL_RULE:-on}
 
 fail() {
   echo "FAIL equivalence of $top: $*"
@@ -105,6 +107,11 @@ threads: $threads
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+case $control_rule in
+  on) ;;
+  off) echo "control_rule: off" >> "$work/job.yaml" ;;
+  *) fail "EQ_CONTROL_RULE is $control_rule, not on or off" ;;
+esac
 
 # ============================================================================
 # Proof
@@ -118,7 +125,9 @@ seconds=$(($(date +%s) - start))
 verdict=$(grep -o 'Verdict: .*' "$work/run.log" | tail -1)
 cells=$(grep -Ec '^\s*[A-Za-z0-9_]+_ASAP7_75t_R\s' "$work/in/net.v")
 short=$(echo "$verdict" | sed -n 's/^Verdict: \([A-Z-]* (exit [0-9]*)\).*/\1/p')
-echo "$top: $cells cells, ${seconds} s, exit $code, ${short:-no verdict}" > "$work/result.txt"
+note=""
+[ "$control_rule" = off ] && note=", control rule off"
+echo "$top: $cells cells, ${seconds} s, exit $code, ${short:-no verdict}$note" > "$work/result.txt"
 cat "$work/result.txt"
 
 case $code in
