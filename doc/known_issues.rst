@@ -21,8 +21,9 @@ Layout                                 ``make pnr`` does not exist yet. Routing 
                                        575 MHz at the slow and fast corners, with no DRC
                                        violation and no negative setup or hold slack, is
                                        unchecked.
-Routed-netlist equivalence             not run, since there is no routed netlist
-Gate-level test from X                 the synthesized netlist has not been simulated
+Routed-netlist equivalence             proved for the layout runs of ``mln_fault_unit``,
+                                       ``mln_fill_arbiter``, ``mln_pair_ctrl`` and
+                                       ``mln_scrubber``. The other runs were not proved.
 Formal proof of the golden file and    the golden file and the scrubber are checked by
 the scrubber                           concurrent assertions in simulation only
 =====================================  ============================================================
@@ -111,4 +112,19 @@ Calibrated corner tests                    ``top_scrub_same_set`` (tag-error mee
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.
                                            They then fail, they do not pass silently.
+Reset pulses in the top's proof            The full top is proved equal to its RTL with the checker's
+                                           control rule off, because the three equal copies of the reset
+                                           synchronizer's last stage leave the flop that drives the clears
+                                           without a partner of its own. Pulses on the clears are therefore
+                                           not looked for at the top. The unit proofs keep the rule.
+Macro models of the netlist test           The fake SRAM and register-file macros have no behavioral
+                                           description in the PDK, and its shipped models OR a write into
+                                           the old word. The netlist test uses models of ``dv/gate`` that
+                                           hold the read data while a macro is idle or writes, which is
+                                           what the RAM wrappers assume. A macro that behaves otherwise is
+                                           not covered.
+Scope of the netlist test                  One program test (``program_all``, seed 5) runs on the
+                                           synthesized netlist, without timing and without fault
+                                           injection, since the backdoor needs the RTL hierarchy. The
+                                           routed netlists are not simulated.
 =========================================  ================================================================

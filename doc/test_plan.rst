@@ -550,3 +550,84 @@ C17   overdraw in RUN, in the drain of a mismatch and in the drain of a software
 C18   bucket depth lowered to the spent count or below and raised back, and a take while
       the lowered depth leaves no token
 ====  ==================================================================================
+
+9  Netlist Tests and Equivalence
+================================
+
+The equivalence checker proves each routed netlist of the unit-by-unit layout
+and the synthesized netlist of the full top equal to the RTL. The reference
+is read from ``rtl/mln_dcls_top.f`` with the macro define and the parameters
+of the synthesis run, and the macros are compared at their pins. A proof
+passes only when the checker ends with a proof. A difference, no answer within
+the budget of 1800 s, or a missing netlist fails the target.
+
+The synthesized netlist of the full top (default parameters) also runs one
+top-level program test in the simulator with the PDK's cell models, without
+timing. Every flop and memory starts at x, since the simulation is four-state
+and no random start state is set. The fake SRAM and register-file macros are
+simulated by the models in ``dv/gate/``, which hold the read data while the
+macro is idle or writes, as the RAM wrappers expect. The testbench of
+``dv/top`` is reused with ``MLN_TB_NO_BACKDOOR`` and without the bound
+checkers, so the test drives and observes the ports only.
+
+The table below lists the runs.
+
+=========================  ========================================================  ==============  ======
+Run                        Checks                                                    Target          Status
+=========================  ========================================================  ==============  ======
+equivalence of each        routed netlist of each layout run equals its RTL unit     ``make equiv``  exists
+routed unit
+equivalence of the top     synthesized netlist of the full top equals the RTL, with  ``make          exists
+                           the control rule off (section 9.1)                        equiv-top``
+``gate_program``           ``program_all`` (seed 5) on the synthesized netlist of    ``make gate``   exists
+                           the full top: retire stream, AXI traffic and registers
+                           against the reference model as in the RTL test
+``gate_x_check``           on every cycle after the block reset ends, the valid,     ``make gate``   exists
+                           ready, interrupt and core reset outputs are all known:
+                           ``rst_n``, ``fetch_ready``, ``data_ready``,
+                           ``irq_defer`` and the response and restore valids of
+                           every core, the trace valids, AW, W and AR valid, B
+                           and R ready, PREADY, PSLVERR, ``irq_error_o`` and
+                           ``irq_fatal_o``
+``gate_no_reset``          the x check reports unknown outputs when the netlist's    ``make gate``   exists
+                           reset is held released from time zero, so the check
+                           can fail
+=========================  ========================================================  ==============  ======
+
+9.1  Results
+------------
+
+The table below gives the results of this release. Run times are wall-clock
+times on the shared eight-core machine, with two threads for each proof.
+
+==================  =======================  ===============  ========  =====================================
+Run                 Netlist                  Cells            Run time  Result
+==================  =======================  ===============  ========  =====================================
+``make equiv-top``  full top, synthesized    193,328 and 72   574 s     proved, control rule off
+                                             macros
+``make equiv``      ``mln_fault_unit``,      25,878           66 s      proved
+                    routed
+``make equiv``      ``mln_fill_arbiter``,    2,592            11 s      proved
+                    routed
+``make equiv``      ``mln_pair_ctrl``,       541              10 s      proved
+                    routed
+``make equiv``      ``mln_scrubber``,        678              7 s       proved
+                    routed
+``gate_program``    full top, synthesized    193,328 and 72   117 s     passed, 42,096 cycles
+                                             macros
+``gate_x_check``    as above                 as above         as above  passed, 42,230 cycles checked, none
+                                                                        with an unknown control output
+``gate_no_reset``   as above                 as above         20 s      passed, unknown outputs reported in
+                                                                        all 1,993 cycles checked
+==================  =======================  ===============  ========  =====================================
+
+The full top's proof runs with the control rule off. Its reset synchronizer
+keeps three equal copies of the last stage (``mln_reset_sync``), and the
+checker finds no partner of its own for the flop that drives the clears, so it
+stops with no answer when the rule is on. Pulses on the clears of the top are
+therefore not checked by that proof. The unit proofs keep the rule, since no
+unit holds the synchronizer.
+
+``make gate`` takes about four minutes with the synthesis run of the top, so
+it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
+part of it either.
