@@ -57,9 +57,11 @@ gate-program: tools-check $(GATE_DIR)/$(TOP)_gates.v
 gate-no-reset: tools-check $(GATE_DIR)/$(TOP)_gates.v
 	@$(MAKE) --no-print-directory top-programs
 	@echo "netlist without reset, log in $(GATE_DIR)/no_reset.log"
-	@$(SIM_RUN) $(GATE_SIM_FLAGS) -f $(GATE_LIST) $(GATE_DIR)/$(TOP)_gates.v $(GATE_CELLS) \
+	@start=$$(date +%s); \
+	$(SIM_RUN) $(GATE_SIM_FLAGS) -f $(GATE_LIST) $(GATE_DIR)/$(TOP)_gates.v $(GATE_CELLS) \
 	  --top tb_top --seed $(GATE_SEED) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +TOP_DIR=$(TOP_BUILD) \
 	  +GATE_NO_RESET +MAX_CYCLES=$(GATE_NO_RESET_CYCLES) > $(GATE_DIR)/no_reset.log 2>&1; \
+	echo "run time $$(( $$(date +%s) - start )) s"; \
 	grep "^x check:" $(GATE_DIR)/no_reset.log; \
 	grep -q "unknown control output after reset" $(GATE_DIR)/no_reset.log \
 	  || { echo "FAIL x check: no unknown output reported without reset"; exit 1; }; \
