@@ -617,7 +617,7 @@ Run                 Netlist                  Cells            Run time  Result
                                              macros
 ``gate_x_check``    as above                 as above         as above  passed, 42,230 cycles checked, none
                                                                         with an unknown control output
-``gate_no_reset``   as above                 as above         20 s      passed, unknown outputs reported in
+``gate_no_reset``   as above                 as above         11 s      passed, unknown outputs reported in
                                                                         all 1,993 cycles checked
 ==================  =======================  ===============  ========  =====================================
 
