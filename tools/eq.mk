@@ -67,9 +67,12 @@ equiv:
 	  cat $(EQ_DIR)/$$unit/result.txt 2>/dev/null || echo "$$unit: not run"; \
 	done; exit $$status
 
-# The full top's synthesized netlist
+# The full top's synthesized netlist. Its proof leaves the control rule off,
+# so the clock and clear pins are traced to their sources as well.
 equiv-top:
 	@$(MAKE) --no-print-directory equiv-$(TOP) EQ_SOURCE=synth
+	@python3 scripts/netlist_controls.py $(EQ_SYN_DIR)/$(TOP).v --clock clk_i --reset rst_ni \
+	  --cells $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
 
 equiv-%:
 	@if [ "$(EQ_SOURCE)" = synth ]; then $(MAKE) --no-print-directory $(EQ_SYN_DIR)/$*.v; fi
