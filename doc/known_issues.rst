@@ -115,8 +115,11 @@ Calibrated corner tests                    ``top_scrub_same_set`` (tag-error mee
 Reset pulses in the top's proof            The full top is proved equal to its RTL with the checker's
                                            control rule off, because the three equal copies of the reset
                                            synchronizer's last stage leave the flop that drives the clears
-                                           without a partner of its own. Pulses on the clears are therefore
-                                           not looked for at the top. The unit proofs keep the rule.
+                                           without a partner of its own. The proof does not look for pulses
+                                           on the clears. A trace of the synthesized netlist shows every
+                                           clear pin driven from ``rst_ni``, the synchronizer or a constant
+                                           through buffers and inverters only. The unit proofs of the routed
+                                           netlists keep the rule.
 Macro models of the netlist test           The fake SRAM and register-file macros have no behavioral
                                            description in the PDK, and its shipped models OR a write into
                                            the old word. The netlist test uses models of ``dv/gate`` that

@@ -625,8 +625,14 @@ The full top's proof runs with the control rule off. Its reset synchronizer
 keeps three equal copies of the last stage (``mln_reset_sync``), and the
 checker finds no partner of its own for the flop that drives the clears, so it
 stops with no answer when the rule is on. Pulses on the clears of the top are
-therefore not checked by that proof. The unit proofs keep the rule, since no
-unit holds the synchronizer.
+therefore not checked by that proof. In their place, ``make equiv-top`` traces
+every clock and clear pin of the netlist back through buffers and inverters
+(``scripts/netlist_controls.py``) and fails unless each clock pin reaches
+``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
+only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
+22,658 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+rest are tied. The unit proofs keep the rule, since no unit holds the
+synchronizer.
 
 ``make gate`` takes about four minutes with the synthesis run of the top, so
 it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
