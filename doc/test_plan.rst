@@ -155,8 +155,6 @@ Test                                Checks                                      
                                     behind held write responses, eight taken and the ninth
                                     waiting with its record held back, a shadow fault on the
                                     waiting store, the eight written once in the first run
-``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
-                                    device load, slot PC equals the load's (counterexample 5)
 ``arbiter_random``                  random requests, weights and takes against a model, from   exists
                                     a random initial state
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
@@ -281,8 +279,12 @@ Test                                      Checks                                
 ``top_target_corrected_32``               target of 32 cycles                                       exists
 ``top_target_storm``,                     targets of 90% and 48 cycles, in the base and full        exists
 ``top_target_storm_full``                 builds
-``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
-                                          reset
+``top_first_cycle_after_reset``,          in each build, a block reset, a software pair reset and   exists
+``top_first_cycle_after_reset_rollback``  a mismatch of one pair. The first cycle out of block
+``top_first_cycle_after_reset_scrubber``  reset takes an APB access with no wait state and has
+``top_first_cycle_after_reset_full``      RREADY and BREADY high. The first cycle of every RUN
+                                          takes the main core's fetch with ``data_ready`` high,
+                                          and an APB access starts in it.
 ``top_second_error_drain``,               corner case 4 in the base build: a second mismatch, or a  exists
 ``top_second_error_drain_fill``           fill that fails on its first beat, while the pair drains
                                           after a mismatch. One ``EVT_MISMATCH``, one restart, the
@@ -493,8 +495,8 @@ No.  Counterexample                  Stimulus and expected result               
 4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_rbreview_s4_trap_at_load``
      the slot                        fetch error at the load's PC after the restore.
                                      The pair ends in HELD with one bus read.
-5    slot records a stale PC         two-record instruction whose final record goes    ``pair_replay_slot_pc`` (planned),
-                                     with a device load, older stores answered at      ``top_rbreview_replay_multi_record``
+5    slot records a stale PC         two-record instruction whose final record goes    ``top_rbreview_replay_multi_record``
+                                     with a device load, older stores answered at
                                      once. The slot holds the load's PC, and a
                                      mismatch before the load's record commits gives
                                      one bus read.
@@ -506,6 +508,10 @@ No.  Counterexample                  Stimulus and expected result               
      short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean``
                                      pair runs on.
 ===  ==============================  ================================================  ========================================
+
+Counterexample 5 is a fault in how the pair feeds the compared record to the
+replay slot. The pair testbench is built without the golden file and cannot
+roll back, so the case is tested at the top only.
 
 7  Known Issues
 ===============

@@ -889,6 +889,7 @@ endtask
 `include "tests/test_target_corrected_32.svh"
 `include "tests/test_target_storm.svh"
 `include "tests/test_mismatch_restart_clean.svh"
+`include "tests/test_first_cycle_after_reset.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1'b1;
@@ -910,6 +911,7 @@ task automatic run_extra_test(input string name, output bit found);
     "target_corrected_32":           test_target_corrected_32();
     "target_storm":                  test_target_storm();
     "mismatch_restart_clean":        test_mismatch_restart_clean();
+    "first_cycle_after_reset":       test_first_cycle_after_reset();
     default:                         found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
