@@ -266,8 +266,8 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6 under rule L1: no pair prefetches before one of its    exists
-                                          own fills ended clean, and every victim fill within 48
+``top_r6_storm``,                         R6 under rule L1: no pair prefetches before one of its    exists
+``top_r6_storm_full``                     own fills ended clean, and every victim fill within 48
                                           cycles. The original premise, eight slots within three
                                           cycles, cannot occur at cold start since L1.
 ``top_s2_device_prefetch``                S2, code in the last line below the device region. A      exists
@@ -277,8 +277,9 @@ Test                                      Checks                                
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``,                     targets of 90% and 48 cycles, in the base and full        exists
-``top_target_storm_full``                 builds
+``top_target_storm``,                     targets of 90% and 48 cycles, in the base, full and       exists
+``top_target_storm_full``,                rollback builds
+``top_target_storm_rollback``
 ``top_first_cycle_after_reset``,          in each build, a block reset, a software pair reset and   exists
 ``top_first_cycle_after_reset_rollback``  a mismatch of one pair. The first cycle out of block
 ``top_first_cycle_after_reset_scrubber``  reset takes an APB access with no wait state and has
@@ -345,6 +346,13 @@ Test                                      Checks                                
                                           and the rollback restores the state before the waiting
                                           store, which is then written once. The base build reruns
                                           the program and writes every store once more.
+``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
+``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
+``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
+``top_mismatch_storm_busy_full``          run programs. On plain L2 timing each victim keeps 90%
+                                          of its throughput and every fill within 48 cycles.
+                                          Under random backpressure the victims run their programs
+                                          to the end against their commit logs, with no event.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores

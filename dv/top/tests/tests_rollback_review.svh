@@ -609,6 +609,7 @@ endtask
 `include "tests/test_golden_writeback.svh"
 `include "tests/test_store_buffer_full.svh"
 `include "tests/test_second_error_drain.svh"
+`include "tests/test_mismatch_storm.svh"
 
 task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
@@ -627,6 +628,8 @@ task automatic run_rollback_review_test(string name, output bit found);
     "golden_writeback":           test_golden_writeback();
     "store_buffer_full":          test_store_buffer_full();
     "second_error_drain":         test_second_error_drain();
+    "mismatch_storm":             test_mismatch_storm(1'b0);
+    "mismatch_storm_busy":        test_mismatch_storm(1'b1);
     default:                      found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
