@@ -349,10 +349,13 @@ Test                                      Checks                                
 ``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
 ``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
 ``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
-``top_mismatch_storm_busy_full``          run programs. On plain L2 timing each victim keeps 90%
-                                          of its throughput and every fill within 48 cycles.
-                                          Under random backpressure the victims run their programs
+``top_mismatch_storm_busy_full``,         run programs. On plain L2 timing each victim keeps 90%
+``top_mismatch_storm_busy_device``,       of its throughput and every fill within 48 cycles.
+``top_mismatch_storm_busy_stores_full``   Under random backpressure the victims run their programs
                                           to the end against their commit logs, with no event.
+                                          The last two run the storm on the device and store
+                                          programs (``+STORM_PROGRAM``), with faults on every
+                                          channel.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores

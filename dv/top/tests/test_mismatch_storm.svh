@@ -23,6 +23,7 @@ task automatic mismatch_storm_phase(bit storm, bit backpressure, int unsigned wi
                                     output int unsigned retired[NUM_PAIRS],
                                     output longint unsigned start, output int unsigned holds);
   int unsigned committed_before[NUM_PAIRS];
+  string       storm_program;
   if (backpressure) begin
     randomize_traffic();
     assign_all_programs(rng.below(NUM_PROGRAMS));
@@ -31,10 +32,14 @@ task automatic mismatch_storm_phase(bit storm, bit backpressure, int unsigned wi
     for (int p = 1; p < NUM_PAIRS; p++) pair_program[p] = programs["cache_thrash"];
   end
   pair_program[0] = corner_storm_program();
+  if ($value$plusargs("STORM_PROGRAM=%s", storm_program)) assign_program(0, storm_program);
   clear_fault_plans();
   if (storm) begin
     for (int k = 0; k < STORM_FAULTS; k++) begin
-      plan_fault(0, STORM_FIELDS[rng.below(5)], rng.range(1, STORM_OFFSET_MAX));
+      mln_tb_fault_e field;
+      field = STORM_FIELDS[rng.below(5)];
+      if (pair_program[0].store_count != 0) field = FAULT_FIELDS[rng.below(7)];
+      plan_fault(0, field, rng.range(1, STORM_OFFSET_MAX));
     end
   end
   fatal_ok[0] = storm;
