@@ -155,8 +155,6 @@ Test                                Checks                                      
                                     behind held write responses, eight taken and the ninth
                                     waiting with its record held back, a shadow fault on the
                                     waiting store, the eight written once in the first run
-``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
-                                    device load, slot PC equals the load's (counterexample 5)
 ``arbiter_random``                  random requests, weights and takes against a model, from   exists
                                     a random initial state
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
@@ -268,8 +266,8 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6 under rule L1: no pair prefetches before one of its    exists
-                                          own fills ended clean, and every victim fill within 48
+``top_r6_storm``,                         R6 under rule L1: no pair prefetches before one of its    exists
+``top_r6_storm_full``                     own fills ended clean, and every victim fill within 48
                                           cycles. The original premise, eight slots within three
                                           cycles, cannot occur at cold start since L1.
 ``top_s2_device_prefetch``                S2, code in the last line below the device region. A      exists
@@ -279,10 +277,15 @@ Test                                      Checks                                
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``,                     targets of 90% and 48 cycles, in the base and full        exists
-``top_target_storm_full``                 builds
-``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
-                                          reset
+``top_target_storm``,                     targets of 90% and 48 cycles, in the base, full and       exists
+``top_target_storm_full``,                rollback builds
+``top_target_storm_rollback``
+``top_first_cycle_after_reset``,          in each build, a block reset, a software pair reset and   exists
+``top_first_cycle_after_reset_rollback``  a mismatch of one pair. The first cycle out of block
+``top_first_cycle_after_reset_scrubber``  reset takes an APB access with no wait state and has
+``top_first_cycle_after_reset_full``      RREADY and BREADY high. The first cycle of every RUN
+                                          takes the main core's fetch with ``data_ready`` high,
+                                          and an APB access starts in it.
 ``top_second_error_drain``,               corner case 4 in the base build: a second mismatch, or a  exists
 ``top_second_error_drain_fill``           fill that fails on its first beat, while the pair drains
                                           after a mismatch. One ``EVT_MISMATCH``, one restart, the
@@ -343,6 +346,16 @@ Test                                      Checks                                
                                           and the rollback restores the state before the waiting
                                           store, which is then written once. The base build reruns
                                           the program and writes every store once more.
+``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
+``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
+``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
+``top_mismatch_storm_busy_full``,         run programs. On plain L2 timing each victim keeps 90%
+``top_mismatch_storm_busy_device``,       of its throughput and every fill within 48 cycles.
+``top_mismatch_storm_busy_stores_full``   Under random backpressure the victims run their programs
+                                          to the end against their commit logs, with no event.
+                                          The last two run the storm on the device and store
+                                          programs (``+STORM_PROGRAM``), with faults on every
+                                          channel.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
@@ -493,8 +506,8 @@ No.  Counterexample                  Stimulus and expected result               
 4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_rbreview_s4_trap_at_load``
      the slot                        fetch error at the load's PC after the restore.
                                      The pair ends in HELD with one bus read.
-5    slot records a stale PC         two-record instruction whose final record goes    ``pair_replay_slot_pc`` (planned),
-                                     with a device load, older stores answered at      ``top_rbreview_replay_multi_record``
+5    slot records a stale PC         two-record instruction whose final record goes    ``top_rbreview_replay_multi_record``
+                                     with a device load, older stores answered at
                                      once. The slot holds the load's PC, and a
                                      mismatch before the load's record commits gives
                                      one bus read.
@@ -506,6 +519,10 @@ No.  Counterexample                  Stimulus and expected result               
      short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean``
                                      pair runs on.
 ===  ==============================  ================================================  ========================================
+
+Counterexample 5 is a fault in how the pair feeds the compared record to the
+replay slot. The pair testbench is built without the golden file and cannot
+roll back, so the case is tested at the top only.
 
 7  Known Issues
 ===============
