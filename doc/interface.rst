@@ -1003,6 +1003,8 @@ Between pairs, grants are weighted round-robin. Pair p has a weight of 1 to 4
 (``ARB_WEIGHT``) and keeps the grant for up to that many consecutive grants
 while it may be granted. After the block reset the round-robin order starts at
 pair 0. A pair that is not in RUN gets no grant and is not counted as waiting.
+A weight written in an APB access phase in cycle t acts on grants from cycle
+t+2.
 
 The turn and the choice are made only among the pairs that may be granted in
 the cycle. These are the waiting pairs and, when no pair is waiting, the

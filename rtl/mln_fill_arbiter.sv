@@ -56,24 +56,48 @@ module mln_fill_arbiter
   // Helpers
   // ==========================================================================
 
-  function automatic logic [NUM_PAIRS-1:0] lowest_set(input logic [NUM_PAIRS-1:0] mask);
-    logic seen;
-    seen = 1'b0;
+  // First set bit of mask in the given order, as a one-hot vector (zero when
+  // mask is empty). order[p][q] is set when p comes before q.
+  function automatic logic [NUM_PAIRS-1:0] first_in_order(
+      input logic [NUM_PAIRS-1:0] mask, input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] order);
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      lowest_set[pair] = mask[pair] && !seen;
-      seen             = seen || mask[pair];
+      first_in_order[pair] = mask[pair];
+      for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
+        if ((other != pair) && mask[other] && !order[pair][other]) begin
+          first_in_order[pair] = 1'b0;
+        end
+      end
     end
   endfunction
 
-  // First set bit of mask in round-robin order after the pointer, the pointer
-  // last, as a one-hot vector (zero when mask is empty). The pointer is given
-  // as the pairs above it, so only the mask is late.
-  function automatic logic [NUM_PAIRS-1:0] first_after(input logic [NUM_PAIRS-1:0] mask,
-                                                       input logic [NUM_PAIRS-1:0] above);
-    if ((mask & above) != '0) begin
-      first_after = lowest_set(mask & above);
-    end else begin
-      first_after = lowest_set(mask);
+  // Round-robin order that starts after the pointer pair and ends with it
+  function automatic logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] turn_order(
+      input logic [NUM_PAIRS-1:0] pointer_onehot);
+    logic [PAIR_W-1:0] pair_distance;
+    logic [PAIR_W-1:0] other_distance;
+    turn_order = '0;
+    for (int unsigned pointer = 0; pointer < NUM_PAIRS; pointer++) begin
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
+          pair_distance  = PAIR_W'(pair - pointer - 1);
+          other_distance = PAIR_W'(other - pointer - 1);
+          if (pointer_onehot[pointer] && (pair_distance < other_distance)) begin
+            turn_order[pair][other] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Least slack first, which is the longest wait, ties in round-robin order
+  function automatic logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] slack_order(
+      input logic [NUM_PAIRS-1:0][WAIT_W-1:0] waits,
+      input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] turn);
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
+        slack_order[pair][other] = (waits[pair] > waits[other])
+            || ((waits[pair] == waits[other]) && turn[pair][other]);
+      end
     end
   endfunction
 
@@ -181,20 +205,22 @@ module mln_fill_arbiter
   // Reads in flight per pair
   // ==========================================================================
 
+  // AR ready reaches the grant late, so each count is worked out for a grant
+  // to its pair and for none, and the grant only selects.
   logic [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_q;
-  logic [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_d;
-  logic [NUM_PAIRS-1:0]               flight_en;
+  logic [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_granted;
+  logic [NUM_PAIRS-1:0][FLIGHT_W-1:0] flight_idle;
   logic [NUM_PAIRS-1:0]               grant_pair_onehot;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_flight
-    assign flight_en[p] = grant_pair_onehot[p] ^ axi_arb_rd_done_i[p];
-    assign flight_d[p]  = grant_pair_onehot[p] ? flight_q[p] + 1'b1 : flight_q[p] - 1'b1;
+    assign flight_granted[p] = axi_arb_rd_done_i[p] ? flight_q[p] : flight_q[p] + 1'b1;
+    assign flight_idle[p]    = axi_arb_rd_done_i[p] ? flight_q[p] - 1'b1 : flight_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         flight_q[p] <= '0;
-      end else if (flight_en[p]) begin
-        flight_q[p] <= flight_d[p];
+      end else begin
+        flight_q[p] <= grant_pair_onehot[p] ? flight_granted[p] : flight_idle[p];
       end
     end
   end
@@ -266,67 +292,52 @@ module mln_fill_arbiter
   // Weighted round-robin state
   // ==========================================================================
 
-  // The pointer is kept one-hot, with the pairs above it beside it, so no
-  // decode sits in front of the choice.
-  logic [NUM_PAIRS-1:0]               pointer_onehot_q;
-  logic [NUM_PAIRS-1:0]               pointer_above_q;
-  logic [  BURST_W-1:0]               burst_q;
-  logic [NUM_PAIRS-1:0]               burst_open;
-  logic                               burst_left;
-  logic [NUM_PAIRS-1:0][  WAIT_W-1:0] wait_q;
-  logic [NUM_PAIRS-1:0][  WAIT_W-1:0] wait_d;
+  // Beside the pointer and the wait counts, flops hold the turn order, the
+  // slack order and the slack levels worked out from them for the next cycle,
+  // so the choice starts from flops with no compare or decode in front.
+  localparam logic [NUM_PAIRS-1:0] POINTER_RESET = NUM_PAIRS'(1) << (NUM_PAIRS - 1);
 
-  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_burst
-    assign burst_open[p] = burst_q < cfg_i.weight[p];
-  end
-
-  assign burst_left = (burst_open & pointer_onehot_q) != '0;
+  logic [    NUM_PAIRS-1:0]                 pointer_onehot_q;
+  logic [      BURST_W-1:0]                 burst_q;
+  logic                                     burst_left_q;
+  logic [    NUM_PAIRS-1:0][    WAIT_W-1:0] wait_q;
+  logic [    NUM_PAIRS-1:0][    WAIT_W-1:0] wait_d;
+  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] turn_q;
+  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] slack_order_q;
+  logic [SLACK_LEVELS-2:0][ NUM_PAIRS-1:0] slack_level_q;
 
   // ==========================================================================
   // Choice among pairs that are not demoted
   // ==========================================================================
 
   // Weighted round-robin with the deadline override for one set of
-  // requesting pairs. Level k holds the pairs with slack k or less, which
-  // is a wait count of 3 - k or more.
+  // requesting pairs. Level k of the slack levels holds the pairs with slack
+  // k or less, which is a wait count of 3 - k or more.
   function automatic logic [NUM_PAIRS-1:0] normal_choice(
       input logic [NUM_PAIRS-1:0] mask, input logic [NUM_PAIRS-1:0] at_pointer,
-      input logic [NUM_PAIRS-1:0] after_pointer, input logic keep_pointer,
-      input logic [NUM_PAIRS-1:0][WAIT_W-1:0] waits);
-    logic [SLACK_LEVELS-1:0][NUM_PAIRS-1:0] slack_level;
-    logic [   NUM_PAIRS-1:0]                others;
-    logic [   NUM_PAIRS-1:0]                weighted;
-    logic                                   feasible;
+      input logic keep_pointer, input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] turn,
+      input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] urgency,
+      input logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] levels);
+    logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] preferred;
+    logic [NUM_PAIRS-1:0]                others;
+    logic [NUM_PAIRS-1:0]                weighted;
+    logic                                feasible;
 
-    for (int unsigned level = 0; level < SLACK_LEVELS; level++) begin
-      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-        slack_level[level][pair] = mask[pair] &&
-                                   (waits[pair] >= WAIT_LIMIT - WAIT_W'(level));
+    // A pointer pair with burst left goes first, otherwise the turn order
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
+        preferred[pair][other] = (keep_pointer && at_pointer[pair])
+            || (!(keep_pointer && at_pointer[other]) && turn[pair][other]);
       end
     end
 
-    if (((mask & at_pointer) != '0) && keep_pointer) begin
-      weighted = at_pointer;
-    end else begin
-      weighted = first_after(mask, after_pointer);
-    end
-
+    weighted = first_in_order(mask, preferred);
     others   = mask & ~weighted;
-    feasible = ((slack_level[0] & others) == '0) &&
-               (count_ones(slack_level[1] & others) <= 3'd1) &&
-               (count_ones(slack_level[2] & others) <= 3'd2);
+    feasible = ((levels[0] & others) == '0) &&
+               (count_ones(levels[1] & others) <= 3'd1) &&
+               (count_ones(levels[2] & others) <= 3'd2);
 
-    if (feasible) begin
-      normal_choice = weighted;
-    end else if (slack_level[0] != '0) begin
-      normal_choice = first_after(slack_level[0], after_pointer);
-    end else if (slack_level[1] != '0) begin
-      normal_choice = first_after(slack_level[1], after_pointer);
-    end else if (slack_level[2] != '0) begin
-      normal_choice = first_after(slack_level[2], after_pointer);
-    end else begin
-      normal_choice = first_after(slack_level[3], after_pointer);
-    end
+    normal_choice = feasible ? weighted : first_in_order(mask, urgency);
   endfunction
 
   // The requests arrive late in the cycle, so the choice is worked out from
@@ -340,12 +351,13 @@ module mln_fill_arbiter
     for (int unsigned open = 0; open < 2; open++) begin
       for (int unsigned pattern = 0; pattern < (1 << NUM_PAIRS); pattern++) begin
         choice_table[open][pattern] = normal_choice(NUM_PAIRS'(pattern), pointer_onehot_q,
-                                                    pointer_above_q, open != 0, wait_q);
+                                                    open != 0, turn_q, slack_order_q,
+                                                    slack_level_q);
       end
     end
   end
 
-  assign normal_onehot = choice_table[burst_left][normal_request];
+  assign normal_onehot = choice_table[burst_left_q][normal_request];
 
   // ==========================================================================
   // Grant
@@ -356,7 +368,7 @@ module mln_fill_arbiter
   logic [NUM_PAIRS-1:0] choice_onehot;
 
   assign grant_valid       = axi_arb_ar_free_i && (any_normal || any_demoted);
-  assign demoted_onehot    = first_after(demoted_request, pointer_above_q);
+  assign demoted_onehot    = first_in_order(demoted_request, turn_q);
   assign choice_onehot     = any_normal ? normal_onehot : demoted_onehot;
   assign grant_pair_onehot = grant_valid ? choice_onehot : '0;
 
@@ -374,40 +386,58 @@ module mln_fill_arbiter
   // ==========================================================================
 
   logic                 pointer_en;
-  logic [NUM_PAIRS-1:0] pointer_above_d;
   logic [  BURST_W-1:0] burst_d;
+  logic [  BURST_W-1:0] burst_more;
+  logic [NUM_PAIRS-1:0] left_granted;
+  logic                 left_idle;
 
   assign pointer_en = grant_valid;
-
-  always_comb begin
-    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      pointer_above_d[pair] = 1'b0;
-      for (int unsigned below = 0; below < pair; below++) begin
-        pointer_above_d[pair] = pointer_above_d[pair] || choice_onehot[below];
-      end
-    end
-  end
+  assign burst_more = (burst_q != '1) ? burst_q + 1'b1 : burst_q;
 
   always_comb begin
     if ((choice_onehot & pointer_onehot_q) == '0) begin
       burst_d = BURST_W'(1);
-    end else if (burst_q != '1) begin
-      burst_d = burst_q + 1'b1;
     end else begin
-      burst_d = burst_q;
+      burst_d = burst_more;
+    end
+  end
+
+  // Whether the pointer pair has burst left is kept in a flop for the next
+  // cycle, worked out for each pair that can be chosen. The flop takes the
+  // weights of this cycle, so a new weight acts one cycle after it reaches
+  // the arbiter.
+  always_comb begin
+    left_idle = 1'b0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (pointer_onehot_q[pair]) begin
+        left_granted[pair] = burst_more < cfg_i.weight[pair];
+        left_idle          = burst_q < cfg_i.weight[pair];
+      end else begin
+        left_granted[pair] = BURST_W'(1'b1) < cfg_i.weight[pair];
+      end
     end
   end
 
   // Reset leaves the burst exhausted so the first grant starts at pair 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_onehot_q <= NUM_PAIRS'(1) << (NUM_PAIRS - 1);
-      pointer_above_q  <= '0;
+      pointer_onehot_q <= POINTER_RESET;
+      turn_q           <= turn_order(POINTER_RESET);
       burst_q          <= '1;
     end else if (pointer_en) begin
       pointer_onehot_q <= choice_onehot;
-      pointer_above_q  <= pointer_above_d;
+      turn_q           <= turn_order(choice_onehot);
       burst_q          <= burst_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_left_q <= 1'b0;
+    end else if (grant_valid) begin
+      burst_left_q <= (left_granted & choice_onehot) != '0;
+    end else begin
+      burst_left_q <= left_idle;
     end
   end
 
@@ -416,28 +446,82 @@ module mln_fill_arbiter
   // ==========================================================================
 
   // A pair outside RUN is not waiting, so its count is already zero when the
-  // pair clear arrives.
-  logic [NUM_PAIRS-1:0] wait_en;
+  // pair clear arrives. As for the flight counts, the counts and the slack
+  // order of the next cycle are worked out with and without a grant.
+  logic [NUM_PAIRS-1:0][WAIT_W-1:0] wait_granted;
+  logic [NUM_PAIRS-1:0][WAIT_W-1:0] wait_idle;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_wait
     always_comb begin
-      wait_en[p] = 1'b1;
-      if (!normal_request[p] || grant_pair_onehot[p]) begin
-        wait_d[p] = '0;
-      end else if (grant_valid && (wait_q[p] != WAIT_LIMIT)) begin
-        wait_d[p] = wait_q[p] + 1'b1;
+      if (!normal_request[p] || choice_onehot[p]) begin
+        wait_granted[p] = '0;
+      end else if (wait_q[p] != WAIT_LIMIT) begin
+        wait_granted[p] = wait_q[p] + 1'b1;
       end else begin
-        wait_d[p]  = wait_q[p];
-        wait_en[p] = 1'b0;
+        wait_granted[p] = wait_q[p];
+      end
+      wait_idle[p] = normal_request[p] ? wait_q[p] : '0;
+    end
+  end
+
+  assign wait_d = grant_valid ? wait_granted : wait_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_d;
+    end
+  end
+
+  // Slack order and levels of the next cycle
+  logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] level_granted;
+  logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] level_idle;
+
+  always_comb begin
+    for (int unsigned level = 0; level < SLACK_LEVELS - 1; level++) begin
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        level_granted[level][pair] = wait_granted[pair] >= WAIT_LIMIT - WAIT_W'(level);
+        level_idle[level][pair]    = wait_idle[pair] >= WAIT_LIMIT - WAIT_W'(level);
       end
     end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q[p] <= '0;
-      end else if (wait_en[p]) begin
-        wait_q[p] <= wait_d[p];
+  // The order after a grant is worked out for each pair that can be chosen,
+  // and the choice only selects one of the four
+  logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] order_granted;
+
+  always_comb begin
+    logic [NUM_PAIRS-1:0][   WAIT_W-1:0] waits;
+    logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] order;
+    order_granted = '0;
+    for (int unsigned chosen = 0; chosen < NUM_PAIRS; chosen++) begin
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (!normal_request[pair] || (pair == chosen)) begin
+          waits[pair] = '0;
+        end else if (wait_q[pair] != WAIT_LIMIT) begin
+          waits[pair] = wait_q[pair] + 1'b1;
+        end else begin
+          waits[pair] = wait_q[pair];
+        end
       end
+      order = slack_order(waits, turn_order(NUM_PAIRS'(1'b1) << chosen));
+      if (choice_onehot[chosen]) begin
+        order_granted = order_granted | order;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slack_order_q <= turn_order(POINTER_RESET);
+      slack_level_q <= '0;
+    end else if (grant_valid) begin
+      slack_order_q <= order_granted;
+      slack_level_q <= level_granted;
+    end else begin
+      slack_order_q <= slack_order(wait_idle, turn_q);
+      slack_level_q <= level_idle;
     end
   end
 

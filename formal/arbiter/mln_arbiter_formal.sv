@@ -102,6 +102,17 @@ module mln_arbiter_formal
     started_q <= 1'b1;
   end
 
+  // The arbiter takes the weights one cycle late
+  logic [NUM_PAIRS-1:0][2:0] weight_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_prev_q <= '0;
+    end else begin
+      weight_prev_q <= cfg_i.weight;
+    end
+  end
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
@@ -351,9 +362,19 @@ module mln_arbiter_formal
       end
       assert ((u_fill_arbiter.pointer_onehot_q != '0) &&
               ((u_fill_arbiter.pointer_onehot_q & (u_fill_arbiter.pointer_onehot_q - 1'b1)) == '0));
+      assert (u_fill_arbiter.turn_q == u_fill_arbiter.turn_order(u_fill_arbiter.pointer_onehot_q));
+      assert (u_fill_arbiter.slack_order_q
+              == u_fill_arbiter.slack_order(u_fill_arbiter.wait_q, u_fill_arbiter.turn_q));
+      for (int unsigned level = 0; level < 3; level++) begin
+        for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+          assert (u_fill_arbiter.slack_level_q[level][pair]
+                  == (u_fill_arbiter.wait_q[pair] >= 2'd3 - 2'(level)));
+        end
+      end
       for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-        assert (u_fill_arbiter.pointer_above_q[pair] ==
-                ((u_fill_arbiter.pointer_onehot_q & ((NUM_PAIRS'(1) << pair) - 1'b1)) != '0));
+        if (u_fill_arbiter.pointer_onehot_q[pair]) begin
+          assert (u_fill_arbiter.burst_left_q == (u_fill_arbiter.burst_q < weight_prev_q[pair]));
+        end
       end
       assert (aw_owed_q == axi_aw.valid);
       assert (w_owed_q == axi_w.valid);
