@@ -172,14 +172,12 @@ module mln_store_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
-      issue_q     <= '0;
       verify_q    <= '0;
       tail_q      <= '0;
       load_busy_q <= 1'b0;
       entry_q     <= '0;
     end else if (ctrl_sb_clear_i) begin
       head_q      <= '0;
-      issue_q     <= '0;
       verify_q    <= '0;
       tail_q      <= '0;
       load_busy_q <= 1'b0;
@@ -206,7 +204,6 @@ module mln_store_buffer
       // Issue
       if (store_issue || load_issue) begin
         entry_q[issue_idx].state <= SB_ISSUED;
-        issue_q                  <= issue_q + 1'b1;
       end
 
       if (load_issue) begin
@@ -225,7 +222,6 @@ module mln_store_buffer
       if (load_drop || replay_hit) begin
         entry_q[head_idx].state <= SB_FREE;
         head_q                  <= head_q + 1'b1;
-        issue_q                 <= issue_q + 1'b1;
       end
 
       // Fence
@@ -237,6 +233,33 @@ module mln_store_buffer
         end
         tail_q <= verify_q;
       end
+    end
+  end
+
+  // The grant comes late in the cycle, so it only selects the advanced issue
+  // pointer. A store, a drop and a slot answer never meet a load issue.
+  logic                issue_advance;
+  logic [SB_PTR_W-1:0] issue_after;
+
+  assign issue_advance = store_issue || load_drop || replay_hit;
+
+  always_comb begin
+    if (ctrl_sb_clear_i) begin
+      issue_after = '0;
+    end else if (issue_advance) begin
+      issue_after = issue_q + 1'b1;
+    end else begin
+      issue_after = issue_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+    end else if (load_issue && !ctrl_sb_clear_i) begin
+      issue_q <= issue_q + 1'b1;
+    end else begin
+      issue_q <= issue_after;
     end
   end
 
@@ -348,12 +371,12 @@ module mln_store_buffer
       load_rsp_q <= '0;
     end else begin
       load_rsp_q.valid <= load_done || replay_hit;
-      if (load_done) begin
-        load_rsp_q.error <= load_error;
-        load_rsp_q.data  <= load_data;
-      end else if (replay_hit) begin
+      if (replay_hit) begin
         load_rsp_q.error <= replay_q.error;
         load_rsp_q.data  <= replay_q.data;
+      end else begin
+        load_rsp_q.error <= load_error;
+        load_rsp_q.data  <= load_data;
       end
     end
   end
@@ -421,7 +444,7 @@ module mln_store_buffer
       if (load_issue || replay_free || replay_diverge) begin
         replay_q.valid <= load_issue;
       end
-      if (load_done) begin
+      if (load_busy_q) begin
         replay_q.error <= load_error;
         replay_q.data  <= load_data;
       end
