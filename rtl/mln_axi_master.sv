@@ -87,10 +87,12 @@ module mln_axi_master
 
   // The register loads whenever it is free, with or without a read, so the
   // grant reaches only the payload and not the enable. The payload of an
-  // empty register is not defined.
+  // empty register is not defined. The enable also opens before the master
+  // is active, which keeps it a different gate from the free flag, so AR
+  // ready reaches the grant without passing the buffer tree of the enable.
   assign axi_arb_ar_free_o = active_q && (!ar_q.valid || axi_ar_ready_i);
   assign ar_load           = axi_arb_ar_free_o && arb_axi_rd_i.valid;
-  assign ar_en             = axi_arb_ar_free_o;
+  assign ar_en             = !active_q || !ar_q.valid || axi_ar_ready_i;
   assign rd_is_fill        = arb_axi_rd_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV);
 
   always_comb begin
