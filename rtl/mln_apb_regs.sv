@@ -351,12 +351,26 @@ module mln_apb_regs
     end
   end
 
-  // Address lookup
+  // Address lookup. The word is chosen in the setup phase, while PADDR is
+  // already stable, so PRDATA and PSLVERR start at flops. The flops take no
+  // reset, because a setup phase in the last reset cycle must still select
+  // the word of an access in the first cycle after it.
+  logic [WORD_INDEX_W-1:0] setup_index_q;
+  logic                    setup_in_map_q;
+
   assign word_index  = apb_paddr_i[WORD_INDEX_W+1:2];
   assign word_in_map = (apb_paddr_i[APB_ADDR_W-1:WORD_INDEX_W+2] == '0) && (apb_paddr_i[1:0] == 2'b00);
-  assign read_data   = word_data[word_index];
-  assign mapped      = word_in_map && word_mapped[word_index];
-  assign writable    = word_writable[word_index];
+
+  always_ff @(posedge clk_i) begin
+    if (apb_psel_i && !apb_penable_i) begin
+      setup_index_q  <= word_index;
+      setup_in_map_q <= word_in_map;
+    end
+  end
+
+  assign read_data = word_data[setup_index_q];
+  assign mapped    = setup_in_map_q && word_mapped[setup_index_q];
+  assign writable  = word_writable[setup_index_q];
 
   // Field values
   always_comb begin
@@ -540,7 +554,7 @@ module mln_apb_regs
   assign regs_fcu_pop_o   = pop_q;
   assign regs_fcu_clear_o = clear_q;
 
-  assign apb_prdata_o  = (access && !apb_pwrite_i && word_in_map) ? read_data : '0;
+  assign apb_prdata_o  = (access && !apb_pwrite_i && setup_in_map_q) ? read_data : '0;
   assign apb_pready_o  = reset_regs_ready_i;
   assign apb_pslverr_o = slave_error;
 
