@@ -456,9 +456,26 @@ Run                     Checks                                                  
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
+``replay.sby``          rollback build: once a device load is read on AR, no        induction, 8   exists
+                        device load is read, itself included, until its
+                        instruction commits, a restarted load that differs raises
+                        its event, or the pair is cleared. After a rollback the
+                        commit counts only once the slot has answered.
+``replay_cover.sby``    the replay proof is not vacuous: the slot answers after     cover, 24      exists
+                        one and after two rollbacks, the load's instruction
+                        commits, and a restarted load that differs is read
 ``message.m``           replay, store release and ordering at message level         full search    exists
 ``pipeline.m``          compare, commit and store pipeline, cycle by cycle          full search    exists
 ======================  ==========================================================  =============  ======
+
+The replay proof runs on the store buffer alone. It assumes only what the
+specification gives at the buffer's inputs: the pair states of section 6.2
+(RUN entered from RESTORE and left with a fence, a restore or pair clear only
+after the drain), the core rules of section 3.3 (requests only when ready, one
+device load at a time) and an L2 that answers only reads and writes it was
+given. The cover run must reach each of its traces within 24 cycles.
+``mln_store_buffer_checker`` asserts the same two rules in every simulation of
+the rollback build (``a_device_load_once`` and ``a_device_load_held``).
 
 5  Corner Cases
 ===============

@@ -16,9 +16,11 @@ module mln_store_buffer_checker
   input logic                         ctrl_sb_run_i,
   input logic                         ctrl_sb_fence_i,
   input logic                         ctrl_sb_clear_i,
+  input logic                         ctrl_sb_restore_i,
   input logic                         cmp_sb_block_i,
   input mln_data_req_t                core_sb_req_i,
   input logic                         sb_core_ready_o,
+  input mln_load_rsp_t                sb_core_load_rsp_o,
   input logic                         cmp_sb_verify_i,
   input mln_wr_req_t                  sb_axi_wr_req_o,
   input logic                         axi_sb_wr_ready_i,
@@ -44,7 +46,8 @@ module mln_store_buffer_checker
   input logic                         sb_core_irq_defer_o,
   input logic          [         3:0] load_offset_q,
   input mln_size_e                    load_lane_size_q,
-  input logic                         sb_ctrl_replay_fault_o
+  input logic                         sb_ctrl_replay_fault_o,
+  input mln_event_t                   sb_fcu_event_o
 );
 
   // Properties are laid out by hand
@@ -288,6 +291,99 @@ module mln_store_buffer_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       replay_answered_q |-> replay_restart_q)
     else $error("replay answer flag outside a restart");
+
+    // The last device load read on AR is held until its instruction commits,
+    // after a rollback only once the restarted load was answered, until a
+    // restarted load that differs from it raises its event, or until the
+    // pair clear. While it is held no device load is read, itself included.
+    logic              load_issue;
+    logic              commit_pc_known_q;
+    logic [XLEN-1:0]   commit_next_pc_q;
+    logic              held_q;
+    logic [ADDR_W-1:0] held_addr_q;
+    mln_size_e         held_size_q;
+    logic              held_pc_known_q;
+    logic [XLEN-1:0]   held_pc_q;
+    logic              rolled_back_q;
+    logic              answered_q;
+    logic              first_seen_q;
+    logic              first_differs_q;
+    logic              own_commit;
+    logic              diverged;
+    logic              released;
+
+    assign load_issue = sb_arb_rd_req_o.valid && arb_sb_grant_i;
+    assign own_commit = commit_final && (!held_pc_known_q || (cmp_sb_retire_i.pc == held_pc_q))
+        && (!rolled_back_q || answered_q || sb_core_load_rsp_o.valid);
+    assign diverged   = sb_fcu_event_o.valid && (sb_fcu_event_o.kind == EVT_REPLAY_DIVERGE)
+        && first_differs_q;
+    assign released   = ctrl_sb_clear_i || own_commit || diverged;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        commit_pc_known_q <= 1'b0;
+        commit_next_pc_q  <= '0;
+      end else if (ctrl_sb_clear_i) begin
+        commit_pc_known_q <= 1'b0;
+      end else if (commit_final) begin
+        commit_pc_known_q <= 1'b1;
+        commit_next_pc_q  <= cmp_sb_retire_i.next_pc;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q          <= 1'b0;
+        held_addr_q     <= '0;
+        held_size_q     <= SIZE_1;
+        held_pc_known_q <= 1'b0;
+        held_pc_q       <= '0;
+        rolled_back_q   <= 1'b0;
+        answered_q      <= 1'b0;
+        first_seen_q    <= 1'b0;
+        first_differs_q <= 1'b0;
+      end else if (load_issue) begin
+        held_q          <= 1'b1;
+        held_addr_q     <= sb_arb_rd_req_o.addr;
+        held_size_q     <= sb_arb_rd_req_o.size;
+        held_pc_known_q <= commit_pc_known_q;
+        held_pc_q       <= commit_next_pc_q;
+        rolled_back_q   <= 1'b0;
+        answered_q      <= 1'b0;
+        first_seen_q    <= 1'b0;
+        first_differs_q <= 1'b0;
+      end else begin
+        if (released) begin
+          held_q <= 1'b0;
+        end
+        if (ctrl_sb_restore_i) begin
+          rolled_back_q   <= 1'b1;
+          answered_q      <= 1'b0;
+          first_seen_q    <= 1'b0;
+          first_differs_q <= 1'b0;
+        end else begin
+          if (sb_core_load_rsp_o.valid) begin
+            answered_q <= 1'b1;
+          end
+          if (core_sb_req_i.valid && core_sb_req_i.load && !first_seen_q) begin
+            first_seen_q    <= 1'b1;
+            first_differs_q <= (core_sb_req_i.addr != held_addr_q)
+                || (core_sb_req_i.size != held_size_q);
+          end
+        end
+      end
+    end
+
+    a_device_load_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q && !released |-> !(load_issue && (sb_arb_rd_req_o.addr == held_addr_q)
+          && (sb_arb_rd_req_o.size == held_size_q)))
+    else $error("device load at %h read again on AR after a rollback", held_addr_q);
+
+    a_device_load_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q && !released |-> !sb_arb_rd_req_o.valid)
+    else $error("device load requested while the issued load at %h is held", held_addr_q);
   end else begin : g_no_replay
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !sb_core_irq_defer_o && !replay_hit && !replay_diverge && !replay_restart_q)

@@ -12,9 +12,11 @@ module mln_store_buffer_binds;
     .ctrl_sb_run_i         (ctrl_sb_run_i),
     .ctrl_sb_fence_i       (ctrl_sb_fence_i),
     .ctrl_sb_clear_i       (ctrl_sb_clear_i),
+    .ctrl_sb_restore_i     (ctrl_sb_restore_i),
     .cmp_sb_block_i        (cmp_sb_block_i),
     .core_sb_req_i         (core_sb_req_i),
     .sb_core_ready_o       (sb_core_ready_o),
+    .sb_core_load_rsp_o    (sb_core_load_rsp_o),
     .cmp_sb_verify_i       (cmp_sb_verify_i),
     .sb_axi_wr_req_o       (sb_axi_wr_req_o),
     .axi_sb_wr_ready_i     (axi_sb_wr_ready_i),
@@ -40,7 +42,8 @@ module mln_store_buffer_binds;
     .sb_core_irq_defer_o   (sb_core_irq_defer_o),
     .load_offset_q         (load_offset_q),
     .load_lane_size_q      (load_lane_size_q),
-    .sb_ctrl_replay_fault_o(sb_ctrl_replay_fault_o)
+    .sb_ctrl_replay_fault_o(sb_ctrl_replay_fault_o),
+    .sb_fcu_event_o        (sb_fcu_event_o)
   );
 
 endmodule
