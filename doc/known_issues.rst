@@ -131,4 +131,27 @@ Scope of the netlist test                  One program test (``program_all``, se
                                            synthesized netlist, without timing and without fault
                                            injection, since the backdoor needs the RTL hierarchy. The
                                            routed netlists are not simulated.
+Read grant path timing                     A read is requested, chosen and granted, and its AR payload and
+                                           the store buffer's issue pointer are loaded, in one cycle, as
+                                           section 7.1 of the specification requires. In ``make synth`` of
+                                           the full build these endpoints held 33.7 ps (pair controller's
+                                           RUN flop to the AR register), 35.1 ps (RUN flop to the store
+                                           buffer), 71.3 ps (arbiter to the store buffer) and 130.3 ps
+                                           (arbiter to the AR register), below the 174 ps margin. The same
+                                           paths moved by more than 100 ps between runs of nearly the same
+                                           RTL. Most of the delay is in the buffer trees behind the RUN
+                                           flop and behind AR ready.
+Event counter timing                       The store buffer's event flop reaches the fault unit's event
+                                           counters with 96.6 to 169.9 ps (16 endpoints), and the record
+                                           queue of one pair holds 25 endpoints at 142.9 ps, in the same
+                                           run.
+APB read word                              PRDATA and PSLVERR come from the word chosen in the setup phase.
+                                           An access phase that does not follow a setup phase with the same
+                                           PADDR, which APB4 forbids and the register checker asserts,
+                                           reads the word of the last setup phase.
+Scope of the replay proof                  ``replay.sby`` proves the rule on the store buffer alone, with
+                                           the pair states and the core rules assumed at its inputs. A
+                                           restarted load with another address or size counts as a new
+                                           load, so a core that re-executes the instruction with another
+                                           address reads both addresses, after ``EVT_REPLAY_DIVERGE``.
 =========================================  ================================================================
