@@ -52,6 +52,7 @@ module mln_pair
   // ==========================================================================
 
   logic                   ctrl_run;
+  logic                   ctrl_read_run;
   logic                   ctrl_fence;
   logic                   ctrl_clear;
   logic                   ctrl_restore;
@@ -110,12 +111,15 @@ module mln_pair
     .ctrl_golden_restore_o     (ctrl_restore),
     .scrub_ctrl_sweep_done_i   (scrub_ctrl_sweep_done),
     .ctrl_run_o                (ctrl_run),
+    .ctrl_read_run_o           (ctrl_read_run),
     .ctrl_fence_o              (ctrl_fence),
     .ctrl_clear_o              (ctrl_clear),
     .ctrl_fcu_event_o          (ctrl_fcu_event)
   );
 
-  assign pair_arb_run_o   = ctrl_run;
+  // The read requests and the store buffer take RUN from a copy of the flop,
+  // which keeps them off the buffer tree of the core and cache enables
+  assign pair_arb_run_o   = ctrl_read_run;
   assign pair_arb_clear_o = ctrl_clear;
 
   // ==========================================================================
@@ -258,7 +262,7 @@ module mln_pair
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .cfg_i                 (cfg_i),
-    .ctrl_sb_run_i         (ctrl_run),
+    .ctrl_sb_run_i         (ctrl_read_run),
     .ctrl_sb_fence_i       (ctrl_fence),
     .ctrl_sb_clear_i       (ctrl_clear),
     .ctrl_sb_restore_i     (ctrl_restore),
@@ -391,7 +395,7 @@ module mln_pair
   // cache slots are in.
   logic read_open;
 
-  assign read_open = ctrl_run && !cmp_read_block;
+  assign read_open = ctrl_read_run && !cmp_read_block;
 
   always_comb begin
     for (int unsigned slot = 0; slot < FILL_SLOTS; slot++) begin

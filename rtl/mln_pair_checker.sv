@@ -17,6 +17,7 @@ module mln_pair_checker
   input mln_core_in_t  [NUM_ROLES-1:0] pair_core_o,
   input mln_rd_req_t   [ RD_SRC_N-1:0] pair_arb_rd_req_o,
   input logic                          ctrl_run,
+  input logic                          ctrl_read_run,
   input logic                          ctrl_restore,
   input logic                          ctrl_fence,
   input logic                          cmp_mismatch,
@@ -49,6 +50,11 @@ module mln_pair_checker
   // ==========================================================================
   // Lockstep skew
   // ==========================================================================
+
+  // The copy of the RUN flop that the read requests use
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_read_run == ctrl_run)
+  else $error("copy of the RUN flop differs from RUN");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (since_reset_q == 2'd2) |-> shadow_in == $past(main_in, SKEW_CYCLES))

@@ -43,6 +43,7 @@ module mln_pair_ctrl
 
   // Pair state and commands
   output logic       ctrl_run_o,
+  output logic       ctrl_read_run_o,
   output logic       ctrl_fence_o,
   output logic       ctrl_clear_o,
   output mln_event_t ctrl_fcu_event_o
@@ -100,6 +101,7 @@ module mln_pair_ctrl
   logic                                rollback_d;
   logic            [RETRY_COUNT_W-1:0] retry_count_q;
   logic                                run_q;
+  logic                                read_run_q;
   logic                                drained;
 
   // The fence cycle itself still shows the dropped entries, so the drain is
@@ -209,10 +211,12 @@ module mln_pair_ctrl
       to_held_q       <= 1'b0;
       rollback_q      <= 1'b0;
       run_q           <= 1'b0;
+      read_run_q      <= 1'b0;
       restore_level_q <= 1'b0;
     end else begin
       state_q         <= state_d;
       run_q           <= state_d == PAIR_RUN;
+      read_run_q      <= state_d == PAIR_RUN;
       restore_level_q <= ROLLBACK_EN && (state_d == PAIR_RESTORE);
       fence_q         <= fence_d;
       clear_q         <= clear_d;
@@ -232,6 +236,7 @@ module mln_pair_ctrl
   // RUN and RESTORE have their own flops, since they start the read request
   // and golden file paths
   assign ctrl_run_o            = run_q;
+  assign ctrl_read_run_o       = read_run_q;
   assign ctrl_fence_o          = fence_q;
   assign ctrl_clear_o          = clear_q;
   assign ctrl_golden_init_o    = ROLLBACK_EN && clear_q;

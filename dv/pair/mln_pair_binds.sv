@@ -18,6 +18,7 @@ module mln_pair_binds;
     .pair_core_o      (pair_core_o),
     .pair_arb_rd_req_o(pair_arb_rd_req_o),
     .ctrl_run         (ctrl_run),
+    .ctrl_read_run    (ctrl_read_run),
     .ctrl_restore     (ctrl_restore),
     .ctrl_fence       (ctrl_fence),
     .cmp_mismatch     (cmp_mismatch),
