@@ -101,10 +101,25 @@ module mln_fill_arbiter
     end
   endfunction
 
-  function automatic logic [2:0] count_ones(input logic [NUM_PAIRS-1:0] mask);
-    count_ones = '0;
-    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      count_ones = count_ones + 3'(mask[pair]);
+  // More than one or more than two bits of mask set, written as sums of
+  // products so that no adder sits in the choice
+  function automatic logic over_one(input logic [NUM_PAIRS-1:0] mask);
+    over_one = 1'b0;
+    for (int unsigned first = 0; first < NUM_PAIRS; first++) begin
+      for (int unsigned second = first + 1; second < NUM_PAIRS; second++) begin
+        over_one = over_one || (mask[first] && mask[second]);
+      end
+    end
+  endfunction
+
+  function automatic logic over_two(input logic [NUM_PAIRS-1:0] mask);
+    over_two = 1'b0;
+    for (int unsigned first = 0; first < NUM_PAIRS; first++) begin
+      for (int unsigned second = first + 1; second < NUM_PAIRS; second++) begin
+        for (int unsigned third = second + 1; third < NUM_PAIRS; third++) begin
+          over_two = over_two || (mask[first] && mask[second] && mask[third]);
+        end
+      end
     end
   endfunction
 
@@ -334,8 +349,8 @@ module mln_fill_arbiter
     weighted = first_in_order(mask, preferred);
     others   = mask & ~weighted;
     feasible = ((levels[0] & others) == '0) &&
-               (count_ones(levels[1] & others) <= 3'd1) &&
-               (count_ones(levels[2] & others) <= 3'd2);
+               !over_one(levels[1] & others) &&
+               !over_two(levels[2] & others);
 
     normal_choice = feasible ? weighted : first_in_order(mask, urgency);
   endfunction
