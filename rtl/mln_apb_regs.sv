@@ -357,6 +357,7 @@ module mln_apb_regs
   // the word of an access in the first cycle after it.
   logic [WORD_INDEX_W-1:0] setup_index_q;
   logic                    setup_in_map_q;
+  logic                    setup_read_q;
 
   assign word_index  = apb_paddr_i[WORD_INDEX_W+1:2];
   assign word_in_map = (apb_paddr_i[APB_ADDR_W-1:WORD_INDEX_W+2] == '0) && (apb_paddr_i[1:0] == 2'b00);
@@ -366,6 +367,12 @@ module mln_apb_regs
       setup_index_q  <= word_index;
       setup_in_map_q <= word_in_map;
     end
+  end
+
+  // A read setup phase is followed by its access phase, which PREADY never
+  // stretches outside reset, so the access cycle is known a cycle ahead
+  always_ff @(posedge clk_i) begin
+    setup_read_q <= apb_psel_i && !apb_penable_i && !apb_pwrite_i && word_in_map;
   end
 
   assign read_data = word_data[setup_index_q];
@@ -554,7 +561,7 @@ module mln_apb_regs
   assign regs_fcu_pop_o   = pop_q;
   assign regs_fcu_clear_o = clear_q;
 
-  assign apb_prdata_o  = (access && !apb_pwrite_i && setup_in_map_q) ? read_data : '0;
+  assign apb_prdata_o  = (setup_read_q && ready) ? read_data : '0;
   assign apb_pready_o  = reset_regs_ready_i;
   assign apb_pslverr_o = slave_error;
 
