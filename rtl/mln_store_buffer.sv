@@ -64,7 +64,8 @@ module mln_store_buffer
   mln_sb_entry_t [SB_DEPTH-1:0] entry_q;
 
   logic          [SB_PTR_W-1:0] head_q;
-  logic          [SB_PTR_W-1:0] issue_q;
+  logic          [SB_PTR_W-1:0] issue_base_q;
+  logic          [SB_PTR_W-1:0] issue_ptr;
   logic          [SB_PTR_W-1:0] verify_q;
   logic          [SB_PTR_W-1:0] tail_q;
   logic                         load_busy_q;
@@ -79,7 +80,8 @@ module mln_store_buffer
   logic          [SB_PTR_W-1:0] count;
 
   assign head_idx   = head_q[SB_IDX_W-1:0];
-  assign issue_idx  = issue_q[SB_IDX_W-1:0];
+  assign issue_ptr  = issue_base_q + SB_PTR_W'(load_busy_q);
+  assign issue_idx  = issue_ptr[SB_IDX_W-1:0];
   assign verify_idx = verify_q[SB_IDX_W-1:0];
   assign tail_idx   = tail_q[SB_IDX_W-1:0];
   assign count      = tail_q - head_q;
@@ -136,7 +138,7 @@ module mln_store_buffer
 
   assign allocate = core_sb_req_i.valid;
   assign verify = cmp_sb_verify_i && (verify_q != tail_q);
-  assign has_verified = issue_q != verify_q;
+  assign has_verified = issue_ptr != verify_q;
 
   // Stores wait while a device load is out, so a store that a faulty core
   // presents behind a load can neither pass it nor answer into its entry.
@@ -159,9 +161,9 @@ module mln_store_buffer
   // A verified load may only leave in RUN. Outside RUN it is dropped once it
   // reaches the head, which frees the stores behind it, so a drain never
   // waits on a load whatever its place in the buffer.
-  assign load_drop = !ctrl_sb_run_i && (issue_q == head_q) && has_verified && issue_entry.load;
+  assign load_drop = !ctrl_sb_run_i && (issue_ptr == head_q) && has_verified && issue_entry.load;
 
-  assign store_done = axi_sb_wr_rsp_i.valid && (head_q != issue_q) && !head_entry.load;
+  assign store_done = axi_sb_wr_rsp_i.valid && (head_q != issue_ptr) && !head_entry.load;
   assign load_done  = axi_sb_rd_rsp_i.valid && (axi_sb_rd_rsp_i.kind == AXI_KIND_W'(RD_KIND_DEV))
       && load_busy_q;
 
@@ -236,30 +238,17 @@ module mln_store_buffer
     end
   end
 
-  // The grant comes late in the cycle, so it only selects the advanced issue
-  // pointer. A store, a drop and a slot answer never meet a load issue.
-  logic                issue_advance;
-  logic [SB_PTR_W-1:0] issue_after;
-
-  assign issue_advance = store_issue || load_drop || replay_hit;
-
-  always_comb begin
-    if (ctrl_sb_clear_i) begin
-      issue_after = '0;
-    end else if (issue_advance) begin
-      issue_after = issue_q + 1'b1;
-    end else begin
-      issue_after = issue_q;
-    end
-  end
-
+  // The issue pointer is kept without the device load on the bus, which the
+  // busy flag adds back. The grant then sets only the busy flag, and the
+  // pointer moves past the load when its beat arrives. A store, a drop and a
+  // slot answer never meet a load beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q <= '0;
-    end else if (load_issue && !ctrl_sb_clear_i) begin
-      issue_q <= issue_q + 1'b1;
-    end else begin
-      issue_q <= issue_after;
+      issue_base_q <= '0;
+    end else if (ctrl_sb_clear_i) begin
+      issue_base_q <= '0;
+    end else if (store_issue || load_drop || replay_hit || load_done) begin
+      issue_base_q <= issue_base_q + 1'b1;
     end
   end
 
@@ -293,8 +282,8 @@ module mln_store_buffer
   logic next_has_verified;
   logic next_issue_is_head;
 
-  assign next_has_verified = issue_q != (verify_q + SB_PTR_W'(verify));
-  assign next_issue_is_head = issue_q == (head_q + SB_PTR_W'(store_done || load_done));
+  assign next_has_verified = issue_ptr != (verify_q + SB_PTR_W'(verify));
+  assign next_issue_is_head = issue_ptr == (head_q + SB_PTR_W'(store_done || load_done));
 
   assign load_request_d = !ctrl_sb_fence_i && !load_issue && !load_drop && !replay_hit
       && next_has_verified && next_issue_is_head && issue_entry.load;

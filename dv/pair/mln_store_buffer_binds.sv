@@ -25,7 +25,7 @@ module mln_store_buffer_binds;
     .arb_sb_grant_i        (arb_sb_grant_i),
     .entry_q               (entry_q),
     .head_q                (head_q),
-    .issue_q               (issue_q),
+    .issue_q               (issue_ptr),
     .verify_q              (verify_q),
     .tail_q                (tail_q),
     .load_busy_q           (load_busy_q),

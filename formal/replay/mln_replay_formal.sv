@@ -303,7 +303,7 @@ module mln_replay_formal
 
   assign holding        = held_q && !diverged;
   assign count          = u_store_buffer.tail_q - u_store_buffer.head_q;
-  assign issued         = u_store_buffer.issue_q - u_store_buffer.head_q;
+  assign issued         = u_store_buffer.issue_ptr - u_store_buffer.head_q;
   assign through_verify = u_store_buffer.verify_q - u_store_buffer.head_q;
 
   always_comb begin

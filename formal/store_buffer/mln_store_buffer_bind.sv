@@ -18,7 +18,7 @@ module mln_store_buffer_bind;
     .sb_arb_rd_req_o    (sb_arb_rd_req_o),
     .entry_q            (entry_q),
     .head_q             (head_q),
-    .issue_q            (issue_q),
+    .issue_q            (issue_ptr),
     .verify_q           (verify_q),
     .tail_q             (tail_q),
     .load_busy_q        (load_busy_q),
