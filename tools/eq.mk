@@ -78,7 +78,7 @@ equiv-%:
 	@if [ "$(EQ_SOURCE)" = synth ]; then $(MAKE) --no-print-directory $(EQ_SYN_DIR)/$*.v; fi
 	@echo "equivalence of $* ($(EQ_SOURCE)), files in $(EQ_DIR)/$*"
 	@SYN_BIN=$(SYN_BIN) EQ_BIN=$(EQ_BIN) EQ_THREADS=$(EQ_THREADS) EQ_BUDGET_S=$(EQ_BUDGET_S) \
-	  EQ_PARAMS="$(call EQ_PARAMS,$*)" EQ_CONTROL_RULE=$(or $(EQ_CONTROL_RULE_$*),on) \
+	  EQ_PARAMS="$(call EQ_PARAMS,$*)" EQ_CONTROL_RULE=$(or $(EQ_CONTROL_RULE_$*),on) EQ_LABEL=$(EQ_SOURCE) \
 	  bash $(EQ_SCRIPT) $* $(EQ_LIST) $(call eq_netlist,$*) $(call eq_stages,$*) $(EQ_DIR)/$*
 
 # The including makefile keeps its own default goal

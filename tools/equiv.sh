@@ -5,6 +5,7 @@
 # Usage: equiv.sh TOP FILE_LIST NETLIST STAGES_DIR WORK_DIR
 # EQ_PARAMS holds the top's parameters as NAME=VALUE words, as synthesis took them.
 # EQ_CONTROL_RULE=off drops the check for pulses on clocks and clears.
+# EQ_LABEL names the kind of netlist in the result line.
 # Prints one result line and exits 0 only on a proof of equivalence.
 
 set -u
@@ -25,6 +26,7 @@ syn_bin=${SYN_BIN:-gatesyn}
 eq_bin=${EQ_BIN:-eqcheck}
 params=${EQ_PARAMS:-}
 control_rule=${EQ_CONTROL_RULE:-on}
+label=${EQ_LABEL:-netlist}
 
 fail() {
   echo "FAIL equivalence of $top: $*"
@@ -127,7 +129,7 @@ cells=$(grep -Ec '^\s*[A-Za-z0-9_]+_ASAP7_75t_R\s' "$work/in/net.v")
 short=$(echo "$verdict" | sed -n 's/^Verdict: \([A-Z-]* (exit [0-9]*)\).*/\1/p')
 note=""
 [ "$control_rule" = off ] && note=", control rule off"
-echo "$top: $cells cells, ${seconds} s, exit $code, ${short:-no verdict}$note" > "$work/result.txt"
+echo "$top ($label): $cells cells, ${seconds} s, exit $code, ${short:-no verdict}$note" > "$work/result.txt"
 cat "$work/result.txt"
 
 case $code in
