@@ -21,9 +21,6 @@ Layout                                 ``make pnr`` does not exist yet. Routing 
                                        575 MHz at the slow and fast corners, with no DRC
                                        violation and no negative setup or hold slack, is
                                        unchecked.
-Routed-netlist equivalence             proved for the layout runs of ``mln_fault_unit``,
-                                       ``mln_fill_arbiter``, ``mln_pair_ctrl`` and
-                                       ``mln_scrubber``. The other runs were not proved.
 Formal proof of the golden file and    the golden file and the scrubber are checked by
 the scrubber                           concurrent assertions in simulation only
 =====================================  ============================================================
@@ -127,8 +124,8 @@ Macro models of the netlist test           The fake SRAM and register-file macro
                                            hold the read data while a macro is idle or writes, which is
                                            what the RAM wrappers assume. A macro that behaves otherwise is
                                            not covered.
-Scope of the netlist test                  One program test (``program_all``, seed 5) runs on the
-                                           synthesized netlist, without timing and without fault
-                                           injection, since the backdoor needs the RTL hierarchy. The
-                                           routed netlists are not simulated.
+Scope of the netlist test                  Three tests (``program_all``, ``rollback_programs`` and
+                                           ``reset_pair``) run on the synthesized netlist, without timing
+                                           and without array or golden flips, since the backdoor needs the
+                                           RTL hierarchy. The routed netlists are not simulated.
 =========================================  ================================================================

@@ -585,65 +585,78 @@ of the synthesis run, and the macros are compared at their pins. A proof
 passes only when the checker ends with a proof. A difference, no answer within
 the budget of 1800 s, or a missing netlist fails the target.
 
-The synthesized netlist of the full top (default parameters) also runs one
-top-level program test in the simulator with the PDK's cell models, without
-timing. Every flop and memory starts at x, since the simulation is four-state
-and no random start state is set. The fake SRAM and register-file macros are
+The synthesized netlist of the full top (default parameters) also runs three
+top-level tests in the simulator with the PDK's cell models, without timing.
+Every flop and memory starts at x, since the simulation is four-state and no
+random start state is set. The fake SRAM and register-file macros are
 simulated by the models in ``dv/gate/``, which hold the read data while the
 macro is idle or writes, as the RAM wrappers expect. The testbench of
 ``dv/top`` is reused with ``MLN_TB_NO_BACKDOOR`` and without the bound
-checkers, so the test drives and observes the ports only.
+checkers, so the tests drive and observe the ports only, and check the retire
+stream, the AXI traffic and the registers against the reference model as in
+the RTL runs. A check of the wrapper in ``dv/gate/`` fails a run when a
+control output is unknown in any cycle after the block reset ends. It covers
+``rst_n``, ``fetch_ready``, ``data_ready``, ``irq_defer`` and the response and
+restore valids of every core, the trace valids, AW, W and AR valid, B and R
+ready, PREADY, PSLVERR, ``irq_error_o`` and ``irq_fatal_o``.
 
 The table below lists the runs.
 
-=========================  ========================================================  ==============  ======
-Run                        Checks                                                    Target          Status
-=========================  ========================================================  ==============  ======
-equivalence of each        routed netlist of each layout run equals its RTL unit     ``make equiv``  exists
-routed unit
-equivalence of the top     synthesized netlist of the full top equals the RTL, with  ``make          exists
-                           the control rule off (section 9.1)                        equiv-top``
-``gate_program``           ``program_all`` (seed 5) on the synthesized netlist of    ``make gate``   exists
-                           the full top: retire stream, AXI traffic and registers
-                           against the reference model as in the RTL test
-``gate_x_check``           on every cycle after the block reset ends, the valid,     ``make gate``   exists
-                           ready, interrupt and core reset outputs are all known:
-                           ``rst_n``, ``fetch_ready``, ``data_ready``,
-                           ``irq_defer`` and the response and restore valids of
-                           every core, the trace valids, AW, W and AR valid, B
-                           and R ready, PREADY, PSLVERR, ``irq_error_o`` and
-                           ``irq_fatal_o``
-``gate_no_reset``          the x check reports unknown outputs when the netlist's    ``make gate``   exists
-                           reset is held released from time zero, so the check
-                           can fail
-=========================  ========================================================  ==============  ======
+=============================  ======================================================  ===============  ======
+Run                            Checks                                                  Target           Status
+=============================  ======================================================  ===============  ======
+equivalence of each routed     routed netlist of each layout run equals its RTL unit   ``make equiv``   exists
+unit
+equivalence of the top         synthesized netlist of the full top equals the RTL,     ``make           exists
+                               with the control rule off, and every clock and clear    equiv-top``
+                               pin is reached through buffers and inverters only
+netlist ``program_all``        the four programs on the four pairs (seed 5), and the   ``make gate``    exists
+                               x check
+netlist ``rollback_programs``  the four programs with shadow faults and rollbacks      ``make gate``    exists
+                               (seed 44), and the x check
+netlist ``reset_pair``         a software reset of pair 2 in mid-program (seed 10),    ``make gate``    exists
+                               and the x check
+netlist without reset          the netlist's reset is held released from time zero,    ``make gate``    exists
+                               and the x check must report unknown outputs, so the
+                               check can fail
+=============================  ======================================================  ===============  ======
 
 9.1  Results
 ------------
 
 The table below gives the results of this release. Run times are wall-clock
-times on the shared eight-core machine, with two threads for each proof.
+times on the shared eight-core machine under load, with two threads for each
+proof, and vary by a factor of two between runs.
 
-==================  =======================  ===============  ========  =====================================
-Run                 Netlist                  Cells            Run time  Result
-==================  =======================  ===============  ========  =====================================
-``make equiv-top``  full top, synthesized    193,328 and 72   574 s     proved, control rule off
-                                             macros
-``make equiv``      ``mln_fault_unit``,      25,878           66 s      proved
-                    routed
-``make equiv``      ``mln_fill_arbiter``,    2,592            11 s      proved
-                    routed
-``make equiv``      ``mln_pair_ctrl``,       541              10 s      proved
-                    routed
-``make equiv``      ``mln_scrubber``,        678              7 s       proved
-                    routed
-``gate_program``    full top, synthesized    193,328 and 72   117 s     passed, 42,096 cycles
-                                             macros
-``gate_x_check``    as above                 as above         as above  passed, 42,230 cycles checked, none
-                                                                        with an unknown control output
-``gate_no_reset``   as above                 as above         11 s      passed, unknown outputs reported in
-                                                                        all 1,993 cycles checked
-==================  =======================  ===============  ========  =====================================
+=============================  =======================  ==============  ========  =====================================
+Run                            Netlist                  Cells           Run time  Result
+=============================  =======================  ==============  ========  =====================================
+equivalence of the top         full top, synthesized    193,328 and 72  574 s     proved, control rule off, every clock
+                                                        macros                    and clear pin traced
+equivalence, routed            ``mln_fill_arbiter``     2,495           3 s       proved
+equivalence, routed            ``mln_axi_master``       4,747           3 s       proved
+equivalence, routed            ``mln_fault_unit``       20,035          13 s      proved
+equivalence, routed            ``mln_scrubber``         580             2 s       proved
+equivalence, routed            ``mln_pair_ctrl``        679             1 s       proved
+equivalence, routed            ``mln_commit_queue``     6,933           3 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
+equivalence, routed            ``mln_store_buffer``     8,885           7 s       proved
+equivalence, routed            ``mln_golden_file``      14,363          14 s      proved
+                                                        and 2 macros
+equivalence, routed            ``mln_icache``           32,684          18 s      proved
+                                                        and 16 macros
+netlist ``program_all``        full top, synthesized    193,328 and 72  43 s      passed, 42,096 cycles, 42,230 checked
+                                                        macros                    for unknown outputs
+netlist ``rollback_programs``  as above                 as above        38 s      passed, 34 rollbacks, 43,796 cycles
+                                                                                  checked
+netlist ``reset_pair``         as above                 as above        56 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        15 s      passed, unknown outputs reported in
+                                                                                  all 1,993 cycles checked
+=============================  =======================  ==============  ========  =====================================
+
+The routed netlists are those of the ten layout runs of this release, made
+from the same RTL. The proofs do not depend on timing, so they also hold for
+the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``).
 
 The full top's proof runs with the control rule off. Its reset synchronizer
 keeps three equal copies of the last stage (``mln_reset_sync``), and the
@@ -658,6 +671,6 @@ only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
 rest are tied. The unit proofs keep the rule, since no unit holds the
 synchronizer.
 
-``make gate`` takes about four minutes with the synthesis run of the top, so
+``make gate`` takes about five minutes with the synthesis run of the top, so
 it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
 part of it either.

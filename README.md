@@ -89,7 +89,7 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis at the slow corner and 575 MHz |
 | `make equiv` | every routed netlist of the layout proved equal to its RTL unit, and `make equiv-top` the synthesized full top |
-| `make gate` | the synthesized full top runs a program test in the simulator from x, with every control output checked for known values after reset |
+| `make gate` | the synthesized full top runs three top-level tests in the simulator from x, with every control output checked for known values after reset |
 
 The expected commit logs of the test programs come from QEMU's RISC-V
 user-mode emulator (`qemu-riscv64`, Debian package `qemu-user`), because Spike
