@@ -20,3 +20,4 @@ EQ_BIN                 ?= eqcheck
 
 TOOL_CHECK              = $(SIM_BIN) $(SYN_BIN)
 include tools/synth.mk
+include tools/pnr.mk
