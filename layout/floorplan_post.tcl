@@ -1,0 +1,5 @@
+# ============================================================================
+# floorplan_post.tcl : time reset pins again from placement on
+# ============================================================================
+
+unset_path_exceptions -to [all_registers -async_pins]
