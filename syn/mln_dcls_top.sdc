@@ -56,34 +56,187 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # Ports of a unit
   # ==========================================================================
 
-  # Every net between two units crosses the unit boundary at a set share of
-  # the period. The driver's output delay is the rest of the period and the
-  # receiver's input delay is that share, so the two add up to one period.
-  # The uncertainty is charged in both runs, which leaves 50 ps for the AND
-  # gates of mln_pair that some nets pass between the units. Ports wired to
-  # ports of the top cross at 0.50, inside the top's own 0.30 budgets.
-  set unit_crossing  0.50
-  set unit_input_min 20
+  # Every net between units, or between a unit and a port of the top, crosses
+  # at a set share of the period. The driver's output delay is the rest of
+  # the period and each receiver's input delay is that share, so the two add
+  # up to one period. An input reached by several nets through gates of
+  # mln_pair takes the latest. The uncertainty is charged in both runs, which
+  # leaves 50 ps for those gates. Nets from ports of the top cross at 0.32 (their
+  # 0.30 and a gate), and nets to them cross before 0.70.
+  #
+  # The shares split the slack of the worst path through each net in
+  # proportion to the path's delay on each side. The delays were taken from
+  # unit synthesis runs with the top's 0.30 port budgets. Ports on no net keep
+  # the default.
+  set unit_crossing_default 0.50
+  set unit_input_min        20
 
-  # Nets that cross at another share: driver, its ports, receiver, its ports
+  # Driver, its output, crossing share, receivers and their inputs. The
+  # driver top stands for a port or the reset synchronizer of the top.
   set unit_nets {
+    mln_pair_ctrl     ctrl_clear_o              0.14  {mln_fill_arbiter pair_arb_clear_i
+                                                       mln_lockstep_cmp ctrl_cmp_clear_i
+                                                       mln_commit_queue ctrl_cq_clear_i
+                                                       mln_store_buffer ctrl_sb_clear_i
+                                                       mln_icache       ctrl_icache_clear_i
+                                                       mln_scrubber     ctrl_scrub_clear_i}
+    mln_pair_ctrl     ctrl_fcu_event_o          0.13  {mln_fault_unit   pair_fcu_event_i}
+    mln_pair_ctrl     ctrl_fence_o              0.13  {mln_lockstep_cmp ctrl_cmp_fence_i
+                                                       mln_commit_queue ctrl_cq_drop_i
+                                                       mln_store_buffer ctrl_sb_fence_i
+                                                       mln_icache       ctrl_icache_flush_i}
+    mln_pair_ctrl     ctrl_golden_init_o        0.15  {mln_golden_file  ctrl_golden_init_i}
+    mln_pair_ctrl     ctrl_golden_restore_o     0.14  {mln_golden_file  ctrl_golden_restore_i
+                                                       mln_store_buffer ctrl_sb_restore_i
+                                                       mln_scrubber     ctrl_scrub_pause_i
+                                                       mln_lockstep_cmp ctrl_cmp_clear_i
+                                                       top              dcls_core_o}
+    mln_pair_ctrl     ctrl_regs_status_o        0.21  {mln_fault_unit   pair_regs_status_i}
+    mln_pair_ctrl     ctrl_run_o                0.09  {mln_fill_arbiter pair_arb_run_i
+                                                       mln_lockstep_cmp ctrl_cmp_run_i
+                                                       mln_store_buffer ctrl_sb_run_i
+                                                       mln_icache       ctrl_icache_run_i
+                                                       mln_icache       core_icache_req_i
+                                                       top              dcls_core_o
+                                                       mln_fill_arbiter pair_arb_rd_req_i
+                                                       mln_store_buffer core_sb_req_i
+                                                       mln_lockstep_cmp pair_cmp_fetch_accept_i
+                                                       mln_lockstep_cmp pair_cmp_data_accept_i}
+    mln_lockstep_cmp  cmp_block_o               0.26  {mln_icache       ctrl_icache_block_i
+                                                       mln_icache       core_icache_req_i
+                                                       mln_store_buffer core_sb_req_i
+                                                       mln_lockstep_cmp pair_cmp_fetch_accept_i
+                                                       mln_lockstep_cmp pair_cmp_data_accept_i
+                                                       top              dcls_core_o}
+    mln_lockstep_cmp  cmp_data_verified_o       0.44  {mln_store_buffer cmp_sb_verify_i}
+    mln_lockstep_cmp  cmp_mask_o                0.69  {mln_pair_ctrl    cmp_ctrl_mask_i}
+    mln_lockstep_cmp  cmp_mismatch_o            0.29  {mln_pair_ctrl    cmp_ctrl_mismatch_i}
+    mln_lockstep_cmp  cmp_read_block_o          0.10  {mln_store_buffer cmp_sb_block_i
+                                                       mln_fill_arbiter pair_arb_rd_req_i}
+    mln_lockstep_cmp  cmp_retire_o              0.25  {mln_commit_queue cmp_cq_record_i
+                                                       mln_store_buffer cmp_sb_retire_i
+                                                       mln_pair_ctrl    cmp_ctrl_commit_i}
+    mln_commit_queue  cq_commit_o               0.59  {top              dcls_trace_o
+                                                       mln_golden_file  cq_golden_commit_i}
+    mln_commit_queue  cq_empty_o                0.41  {mln_pair_ctrl    cq_ctrl_empty_i}
+    mln_store_buffer  sb_arb_rd_req_o           0.27  {mln_fill_arbiter pair_arb_rd_req_i}
+    mln_store_buffer  sb_axi_wr_req_o           0.68  {mln_axi_master   pair_axi_wr_req_i}
+    mln_store_buffer  sb_core_irq_defer_o       0.26  {top              dcls_core_o}
+    mln_store_buffer  sb_core_load_rsp_o        0.22  {top              dcls_core_o}
+    mln_store_buffer  sb_core_ready_o           0.46  {top              dcls_core_o
+                                                       mln_lockstep_cmp pair_cmp_data_accept_i
+                                                       mln_store_buffer core_sb_req_i}
+    mln_store_buffer  sb_ctrl_busy_o            0.40  {mln_pair_ctrl    sb_ctrl_busy_i}
+    mln_store_buffer  sb_ctrl_replay_fault_o    0.52  {mln_pair_ctrl    sb_ctrl_replay_fault_i}
+    mln_store_buffer  sb_fcu_event_o            0.29  {mln_fault_unit   pair_fcu_event_i}
+    mln_icache        icache_arb_rd_req_o       0.23  {mln_fill_arbiter pair_arb_rd_req_i}
+    mln_icache        icache_arb_token_take_o   0.12  {mln_fill_arbiter pair_arb_token_take_i
+                                                       mln_pair_ctrl    icache_ctrl_token_take_i}
+    mln_icache        icache_core_ready_o       0.57  {top              dcls_core_o
+                                                       mln_lockstep_cmp pair_cmp_fetch_accept_i}
+    mln_icache        icache_core_rsp_o         0.21  {top              dcls_core_o}
+    mln_icache        icache_ctrl_busy_o        0.25  {mln_pair_ctrl    icache_ctrl_busy_i}
+    mln_icache        icache_fcu_fetch_event_o  0.22  {mln_fault_unit   pair_fcu_event_i}
+    mln_icache        icache_fcu_fill_event_o   0.13  {mln_fault_unit   pair_fcu_event_i}
+    mln_icache        icache_fcu_scrub_event_o  0.12  {mln_scrubber     icache_scrub_event_i}
+    mln_icache        icache_scrub_ack_o        0.62  {mln_scrubber     icache_scrub_ack_i}
+    mln_golden_file   golden_core_restore_o     0.30  {top              dcls_core_o
+                                                       mln_pair_ctrl    golden_ctrl_restore_last_i}
+    mln_golden_file   golden_ctrl_error_o       0.28  {mln_pair_ctrl    golden_ctrl_error_i}
+    mln_golden_file   golden_ctrl_init_done_o   0.38  {mln_pair_ctrl    golden_ctrl_init_done_i}
+    mln_golden_file   golden_ctrl_unusable_o    0.14  {mln_pair_ctrl    golden_ctrl_unusable_i}
+    mln_golden_file   golden_scrub_ack_o        0.59  {mln_scrubber     golden_scrub_ack_i}
+    mln_golden_file   golden_scrub_event_o      0.11  {mln_scrubber     golden_scrub_event_i}
+    mln_scrubber      scrub_ctrl_sweep_done_o   0.13  {mln_pair_ctrl    scrub_ctrl_sweep_done_i}
+    mln_scrubber      scrub_fcu_event_o         0.28  {mln_fault_unit   pair_fcu_event_i}
+    mln_scrubber      scrub_golden_req_o        0.20  {mln_golden_file  scrub_golden_req_i}
+    mln_scrubber      scrub_icache_req_o        0.12  {mln_icache       scrub_icache_req_i}
+    mln_fill_arbiter  arb_axi_rd_o              0.85  {mln_axi_master   arb_axi_rd_i}
+    mln_fill_arbiter  arb_pair_grant_o          0.78  {mln_icache       arb_icache_grant_i
+                                                       mln_store_buffer arb_sb_grant_i}
+    mln_fill_arbiter  arb_pair_overdraw_o       0.17  {mln_pair_ctrl    arb_ctrl_overdraw_i}
+    mln_fill_arbiter  arb_pair_proven_o         0.57  {mln_icache       arb_icache_proven_i}
+    mln_fill_arbiter  arb_regs_demoted_o        0.24  {mln_fault_unit   arb_regs_demoted_i}
+    mln_fill_arbiter  arb_regs_tokens_o         0.41  {mln_fault_unit   arb_regs_tokens_i}
+    mln_axi_master    axi_ar_o                  0.31  {top              axi_ar_o}
+    mln_axi_master    axi_arb_ar_free_o         0.60  {mln_fill_arbiter axi_arb_ar_free_i}
+    mln_axi_master    axi_arb_fill_clean_o      0.88  {mln_fill_arbiter axi_arb_fill_clean_i}
+    mln_axi_master    axi_arb_fill_error_o      0.88  {mln_fill_arbiter axi_arb_fill_error_i}
+    mln_axi_master    axi_arb_rd_done_o         0.75  {mln_fill_arbiter axi_arb_rd_done_i}
+    mln_axi_master    axi_aw_o                  0.27  {top              axi_aw_o}
+    mln_axi_master    axi_b_ready_o             0.29  {top              axi_b_ready_o}
+    mln_axi_master    axi_pair_rd_rsp_o         0.44  {mln_icache       axi_icache_rd_rsp_i
+                                                       mln_store_buffer axi_sb_rd_rsp_i}
+    mln_axi_master    axi_pair_wr_ready_o       0.79  {mln_store_buffer axi_sb_wr_ready_i}
+    mln_axi_master    axi_pair_wr_rsp_o         0.60  {mln_store_buffer axi_sb_wr_rsp_i}
+    mln_axi_master    axi_r_ready_o             0.29  {top              axi_r_ready_o}
+    mln_axi_master    axi_w_o                   0.26  {top              axi_w_o}
+    mln_fault_unit    apb_prdata_o              0.67  {top              apb_prdata_o}
+    mln_fault_unit    apb_pready_o              0.29  {top              apb_pready_o}
+    mln_fault_unit    apb_pslverr_o             0.66  {top              apb_pslverr_o}
+    mln_fault_unit    irq_error_o               0.22  {top              irq_error_o}
+    mln_fault_unit    irq_fatal_o               0.22  {top              irq_fatal_o}
+    mln_fault_unit    regs_cfg_o                0.12  {mln_icache       cfg_i
+                                                       mln_store_buffer cfg_i
+                                                       mln_scrubber     cfg_i
+                                                       mln_pair_ctrl    regs_ctrl_retry_window_i
+                                                       mln_fill_arbiter cfg_i}
+    mln_fault_unit    regs_pair_ctrl_o          0.16  {mln_pair_ctrl    regs_ctrl_i}
+    top               apb_paddr_i               0.32  {mln_fault_unit   apb_paddr_i}
+    top               apb_penable_i             0.32  {mln_fault_unit   apb_penable_i}
+    top               apb_pprot_i               0.32  {mln_fault_unit   apb_pprot_i}
+    top               apb_psel_i                0.32  {mln_fault_unit   apb_psel_i}
+    top               apb_pstrb_i               0.32  {mln_fault_unit   apb_pstrb_i}
+    top               apb_pwdata_i              0.32  {mln_fault_unit   apb_pwdata_i}
+    top               apb_pwrite_i              0.32  {mln_fault_unit   apb_pwrite_i}
+    top               axi_ar_ready_i            0.32  {mln_axi_master   axi_ar_ready_i}
+    top               axi_aw_ready_i            0.32  {mln_axi_master   axi_aw_ready_i}
+    top               axi_b_i                   0.32  {mln_axi_master   axi_b_i}
+    top               axi_r_i                   0.32  {mln_axi_master   axi_r_i}
+    top               axi_w_ready_i             0.32  {mln_axi_master   axi_w_ready_i}
+    top               boot_addr_i               0.32  {mln_golden_file  boot_golden_pc_i}
+    top               core_dcls_i               0.32  {mln_lockstep_cmp core_cmp_main_i
+                                                       mln_lockstep_cmp core_cmp_shadow_i
+                                                       mln_icache       core_icache_req_i
+                                                       mln_store_buffer core_sb_req_i
+                                                       mln_lockstep_cmp pair_cmp_fetch_accept_i
+                                                       mln_lockstep_cmp pair_cmp_data_accept_i}
+    top               reset_pair_ready          0.09  {mln_icache       reset_icache_ready_i}
+    top               reset_ready               0.09  {mln_axi_master   reset_axi_ready_i
+                                                       mln_fault_unit   reset_regs_ready_i}
+    top               rst_sync_n                0.20  {mln_fill_arbiter rst_ni
+                                                       mln_axi_master   rst_ni
+                                                       mln_scrubber     rst_ni
+                                                       mln_pair_ctrl    rst_ni
+                                                       mln_lockstep_cmp rst_ni
+                                                       mln_commit_queue rst_ni
+                                                       mln_store_buffer rst_ni
+                                                       mln_golden_file  rst_ni
+                                                       mln_fault_unit   rst_ni
+                                                       mln_icache       rst_ni}
   }
 
-  set input_max  [expr {$unit_crossing * $clock_period}]
-  set output_max [expr {(1.0 - $unit_crossing) * $clock_period}]
-
-  set_input_delay  -max $input_max                -clock clk $inputs
-  set_input_delay  -min $unit_input_min           -clock clk $inputs
-  set_output_delay -max $output_max               -clock clk [all_outputs]
+  set_input_delay  -max [expr {$unit_crossing_default * $clock_period}] -clock clk $inputs
+  set_input_delay  -min $unit_input_min -clock clk $inputs
+  set_output_delay -max [expr {(1.0 - $unit_crossing_default) * $clock_period}] -clock clk [all_outputs]
   set_output_delay -min [expr {-$unit_input_min}] -clock clk [all_outputs]
 
-  foreach {driver outputs receiver inputs crossing} $unit_nets {
-    if {$design_name eq $driver} {
-      set_output_delay -max [expr {(1.0 - $crossing) * $clock_period}] -clock clk [get_ports $outputs]
+  set input_crossing [dict create]
+  foreach {driver output share receivers} $unit_nets {
+    if {$driver eq $design_name} {
+      set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk [get_ports ${output}*]
     }
-    if {$design_name eq $receiver} {
-      set_input_delay -max [expr {$crossing * $clock_period}] -clock clk [get_ports $inputs]
+    foreach {receiver input} $receivers {
+      if {$receiver ne $design_name} {
+        continue
+      }
+      if {![dict exists $input_crossing $input] || [dict get $input_crossing $input] < $share} {
+        dict set input_crossing $input $share
+      }
     }
+  }
+  dict for {input share} $input_crossing {
+    set_input_delay -max [expr {$share * $clock_period}] -clock clk [get_ports ${input}*]
   }
 }
 
