@@ -17,7 +17,8 @@ PNR_CHECK    = python3 scripts/pnr_check.py
 # Results of the flow for one unit: $(call pnr_results,UNIT)
 pnr_results = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
 
-.PHONY: pnr pnr-check $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-run-,$(PNR_UNITS))
+.PHONY: pnr pnr-check $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-run-,$(PNR_UNITS)) \
+        $(addprefix pnr-flow-,$(PNR_UNITS))
 
 # Every run is tried, and the check gives the verdict
 pnr:
@@ -50,6 +51,10 @@ $(addprefix pnr-run-,$(PNR_UNITS)): pnr-run-%:
 	  || { tail -20 $(PNR_DIR)/$*/synth/$*.log; echo "FAIL synthesis of $*"; exit 1; }
 	@cp $(PNR_DIR)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
 	@cp $(SYN_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@$(MAKE) --no-print-directory pnr-flow-$*
+
+# The flow alone, which goes on from the last stage that finished
+$(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@echo "layout of $*, log in $(PNR_DIR)/$*/flow.log"
 	@$(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) \
@@ -60,7 +65,7 @@ $(addprefix pnr-run-,$(PNR_UNITS)): pnr-run-%:
 	  NUM_CORES=$(PNR_CORES) \
 	  -o $(call pnr_results,$*)/1_2_yosys.v \
 	  -o $(call pnr_results,$*)/1_2_yosys.sdc \
-	  $(PNR_TARGET) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  $(PNR_TARGET) >> $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/$*/flow.log; echo "FAIL layout of $*"; exit 1; }
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start.txt) )) > $(PNR_DIR)/$*/seconds.txt
 	@echo "layout of $* done in $$(cat $(PNR_DIR)/$*/seconds.txt) s"
