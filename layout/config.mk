@@ -42,10 +42,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan and placement
 # ============================================================================
 
-CORE_UTILIZATION_DEFAULT = 45
-CORE_UTILIZATION_mln_icache      = 35
-CORE_UTILIZATION_mln_golden_file = 40
+CORE_UTILIZATION_DEFAULT          = 45
+CORE_UTILIZATION_mln_icache       = 35
+CORE_UTILIZATION_mln_golden_file  = 40
 CORE_UTILIZATION_mln_lockstep_cmp = 30
+CORE_UTILIZATION_mln_axi_master   = 30
 CORE_UTILIZATION_mln_scrubber     = 25
 CORE_UTILIZATION_mln_pair_ctrl    = 25
 
@@ -53,6 +54,10 @@ export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),$(CORE_UTILIZA
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# Most units have more ports than a die of their area has pin slots on every
+# second track, so pins may take every track
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================
 # Hooks

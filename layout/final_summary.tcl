@@ -2,7 +2,7 @@
 # final_summary.tcl : slack and routing summary of a finished run
 # ============================================================================
 
-set summary_file $::env(REPORTS_DIR)/pnr_summary.rpt
+set ::summary_file $::env(REPORTS_DIR)/pnr_summary.rpt
 
 proc summary_section {title} {
   set channel [open $::summary_file a]
@@ -19,20 +19,20 @@ proc summary_line {text} {
   close $channel
 }
 
-file delete -force $summary_file
+file delete -force $::summary_file
 summary_line "design $::env(DESIGN_NAME)"
 
 # Setup at the slow corner, hold at the fast one
 summary_section "Setup WC"
-report_checks -path_delay max -corner WC -format slack_only >> $summary_file
+report_checks -path_delay max -corner WC -format slack_only >> $::summary_file
 summary_section "Setup WC failing endpoints"
 report_checks -path_delay max -corner WC -format end -slack_max 0 \
-  -group_path_count 1000000 -endpoint_path_count 1 >> $summary_file
+  -group_path_count 1000000 -endpoint_path_count 1 >> $::summary_file
 summary_section "Hold BC"
-report_checks -path_delay min -corner BC -format slack_only >> $summary_file
+report_checks -path_delay min -corner BC -format slack_only >> $::summary_file
 summary_section "Hold BC failing endpoints"
 report_checks -path_delay min -corner BC -format end -slack_max 0 \
-  -group_path_count 1000000 -endpoint_path_count 1 >> $summary_file
+  -group_path_count 1000000 -endpoint_path_count 1 >> $::summary_file
 
 # Nets with two or more pins and no wire
 summary_section "Routing"

@@ -66,10 +66,15 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   #
   # The shares split the slack of the worst path through each net in
   # proportion to the path's delay on each side. The delays were taken from
-  # unit synthesis runs with the top's 0.30 port budgets. Ports on no net keep
-  # the default.
+  # unit synthesis runs with the top's 0.30 port budgets and ideal clocks.
+  # Ports on no net keep the default.
   set unit_crossing_default 0.50
   set unit_input_min        20
+
+  # A unit launches its outputs behind its own clock tree, and the receiving
+  # unit's flops see the same tree delay on their clock. Nets driven by a unit
+  # therefore cross this much later than their share.
+  set unit_tree_latency     87
 
   # Driver, its output, crossing share, receivers and their inputs. The
   # driver top stands for a port or the reset synchronizer of the top.
@@ -223,20 +228,24 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
 
   set input_crossing [dict create]
   foreach {driver output share receivers} $unit_nets {
+    set crossing [expr {$share * $clock_period}]
+    if {$driver ne "top"} {
+      set crossing [expr {$crossing + $unit_tree_latency}]
+    }
     if {$driver eq $design_name} {
-      set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk [get_ports ${output}*]
+      set_output_delay -max [expr {$clock_period - $crossing}] -clock clk [get_ports ${output}*]
     }
     foreach {receiver input} $receivers {
       if {$receiver ne $design_name} {
         continue
       }
-      if {![dict exists $input_crossing $input] || [dict get $input_crossing $input] < $share} {
-        dict set input_crossing $input $share
+      if {![dict exists $input_crossing $input] || [dict get $input_crossing $input] < $crossing} {
+        dict set input_crossing $input $crossing
       }
     }
   }
-  dict for {input share} $input_crossing {
-    set_input_delay -max [expr {$share * $clock_period}] -clock clk [get_ports ${input}*]
+  dict for {input crossing} $input_crossing {
+    set_input_delay -max $crossing -clock clk [get_ports ${input}*]
   }
 }
 
