@@ -5,7 +5,8 @@
 # Clock, 575 MHz, in picoseconds as the ASAP7 libraries use
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set clock_uncertainty 50
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # Units laid out alone take the budgets of the unit section below
 set design_name mln_dcls_top
@@ -69,12 +70,30 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # unit synthesis runs with the top's 0.30 port budgets and ideal clocks.
   # Ports on no net keep the default.
   set unit_crossing_default 0.50
-  set unit_input_min        20
 
   # A unit launches its outputs behind its own clock tree, and the receiving
-  # unit's flops see the same tree delay on their clock. Nets driven by a unit
-  # therefore cross this much later than their share.
-  set unit_tree_latency     87
+  # flops see their own tree delay on their clock. Nets driven by a unit
+  # therefore cross later than their share by the driver's tree latency at
+  # the slow corner, taken from the unit's layout.
+  set unit_tree_latency {
+    mln_pair_ctrl     30
+    mln_lockstep_cmp  70
+    mln_commit_queue  90
+    mln_store_buffer  90
+    mln_icache       150
+    mln_golden_file  110
+    mln_scrubber      35
+    mln_fill_arbiter  40
+    mln_axi_master    50
+    mln_fault_unit   125
+  }
+
+  # Hold budgets. A net driven by a unit changes no earlier than 80 ps after
+  # the edge, and one from the top no earlier than 20 ps. A driver's minimum
+  # output delay is the uncertainty less that time, so the uncertainty is
+  # charged once across the boundary, in the receiver.
+  set unit_hold_crossing 80
+  set top_hold_crossing  20
 
   # Driver, its output, crossing share, receivers and their inputs. The
   # driver top stands for a port or the reset synchronizer of the top.
@@ -221,16 +240,20 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
                                                        mln_icache       rst_ni}
   }
 
-  set_input_delay  -max [expr {$unit_crossing_default * $clock_period}] -clock clk $inputs
-  set_input_delay  -min $unit_input_min -clock clk $inputs
-  set_output_delay -max [expr {(1.0 - $unit_crossing_default) * $clock_period}] -clock clk [all_outputs]
-  set_output_delay -min [expr {-$unit_input_min}] -clock clk [all_outputs]
+  set default_crossing  [expr {$unit_crossing_default * $clock_period}]
+  set_input_delay  -max $default_crossing -clock clk $inputs
+  set_input_delay  -min $unit_hold_crossing -clock clk $inputs
+  set_output_delay -max [expr {$clock_period - $default_crossing}] -clock clk [all_outputs]
+  set_output_delay -min [expr {$clock_uncertainty - $unit_hold_crossing}] -clock clk [all_outputs]
 
   set input_crossing [dict create]
+  set input_hold     [dict create]
   foreach {driver output share receivers} $unit_nets {
     set crossing [expr {$share * $clock_period}]
+    set hold     $top_hold_crossing
     if {$driver ne "top"} {
-      set crossing [expr {$crossing + $unit_tree_latency}]
+      set crossing [expr {$crossing + [dict get $unit_tree_latency $driver]}]
+      set hold     $unit_hold_crossing
     }
     if {$driver eq $design_name} {
       set_output_delay -max [expr {$clock_period - $crossing}] -clock clk [get_ports ${output}*]
@@ -242,7 +265,13 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
       if {![dict exists $input_crossing $input] || [dict get $input_crossing $input] < $crossing} {
         dict set input_crossing $input $crossing
       }
+      if {![dict exists $input_hold $input] || [dict get $input_hold $input] > $hold} {
+        dict set input_hold $input $hold
+      }
     }
+  }
+  dict for {input hold} $input_hold {
+    set_input_delay -min $hold -clock clk [get_ports ${input}*]
   }
   dict for {input crossing} $input_crossing {
     set_input_delay -max $crossing -clock clk [get_ports ${input}*]
