@@ -26,6 +26,12 @@ if {[info exists env(SYN_MARGIN)] && $env(SYN_MARGIN) ne ""} {
   set margin $env(SYN_MARGIN)
 }
 
+# Inner stages for the equivalence checker, when asked for
+set stages_dir ""
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  set stages_dir $env(SYN_STAGES)
+}
+
 set netlist     $out_dir/$top.v
 set area_rpt    $out_dir/$top.area.rpt
 set timing_rpt  $out_dir/$top.timing.rpt
@@ -105,7 +111,12 @@ read_sdc $sdc_file
 # Build
 # ============================================================================
 
-synthesize
+if {$stages_dir eq ""} {
+  synthesize
+} else {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+}
 write_netlist $netlist
 
 # ============================================================================
