@@ -67,6 +67,7 @@ synthesized.
 | `doc/test_plan.rst` | tests, cover points and their status |
 | `doc/known_issues.rst` | missed targets, steps not run and weaknesses |
 | `syn/README.rst` | synthesis constraints, how synthesis is run and its results |
+| `layout/README.rst` | unit layout runs on ASAP7, their budgets, settings and results |
 | `dv/top/README.rst` | top-level testbench, programs and commit logs |
 | `mutants/README.rst` | the table of deliberate test bugs |
 | `tools/README.rst` | the simulator, synthesis and layout tools, their versions and the step each runs |
@@ -88,6 +89,7 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, one model per build |
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis at the slow corner and 575 MHz |
+| `make pnr` | layout of every unit at 575 MHz, setup at the slow and hold at the fast corner; too long for `make ci` and not part of it |
 
 The expected commit logs of the test programs come from QEMU's RISC-V
 user-mode emulator (`qemu-riscv64`, Debian package `qemu-user`), because Spike
