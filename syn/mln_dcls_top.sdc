@@ -63,7 +63,7 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # up to one period. An input reached by several nets through gates of
   # mln_pair takes the latest. The uncertainty is charged in both runs, which
   # leaves 50 ps for those gates. Nets from ports of the top cross at 0.32 (their
-  # 0.30 and a gate), and nets to them cross before 0.70.
+  # 0.30 and a gate), and nets to them cross by 0.70 at the latest.
   #
   # The shares split the slack of the worst path through each net in
   # proportion to the path's delay on each side. The delays were taken from
@@ -94,6 +94,9 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # charged once across the boundary, in the receiver.
   set unit_hold_crossing 80
   set top_hold_crossing  20
+
+  # Nets to ports of the top leave room for the top's own output budget
+  set top_output_crossing [expr {0.70 * $clock_period}]
 
   # Driver, its output, crossing share, receivers and their inputs. The
   # driver top stands for a port or the reset synchronizer of the top.
@@ -254,6 +257,9 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     if {$driver ne "top"} {
       set crossing [expr {$crossing + [dict get $unit_tree_latency $driver]}]
       set hold     $unit_hold_crossing
+    }
+    if {[lsearch -exact $receivers top] >= 0} {
+      set crossing [expr {min($crossing, $top_output_crossing)}]
     }
     if {$driver eq $design_name} {
       set_output_delay -max [expr {$clock_period - $crossing}] -clock clk [get_ports ${output}*]
