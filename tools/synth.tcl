@@ -174,11 +174,6 @@ proc margin_groups {file margin} {
     if {$line eq "" || [string match "#*" $line] || $line eq "no path is found"} {
       continue
     }
-
-    # An empty report of a run that meets the margin
-    if {$line eq "no path is found"} {
-      continue
-    }
     if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack from]} {
       puts stderr "unparsed endpoint line: $line"
       exit 3
