@@ -60,6 +60,13 @@ export PLACE_DENSITY     = 0.60
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================
+# Timing repair
+# ============================================================================
+
+# Hold is repaired with a margin, so routing parasitics do not undo it
+export HOLD_SLACK_MARGIN = 15
+
+# ============================================================================
 # Hooks
 # ============================================================================
 
@@ -67,6 +74,7 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # times data pins only. Recovery and removal are timed from placement on.
 export PRE_FLOORPLAN_TCL  = $(LAYOUT_HOME)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(LAYOUT_HOME)/floorplan_post.tcl
+export POST_CTS_TCL       = $(LAYOUT_HOME)/cts_post.tcl
 
 # Slack at each corner and unrouted nets, read by the report check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/final_summary.tcl

@@ -71,29 +71,30 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # Ports on no net keep the default.
   set unit_crossing_default 0.50
 
-  # A unit launches its outputs behind its own clock tree, and the receiving
-  # flops see their own tree delay on their clock. Nets driven by a unit
-  # therefore cross later than their share by the driver's tree latency at
-  # the slow corner, taken from the unit's layout.
+  # Each run times its ports against the ideal clock, while its own flops sit
+  # behind its own clock tree. Every port delay of a run is moved later by the
+  # run's tree latency, the latest leaf at the slow corner for setup and the
+  # earliest leaf at the fast corner for hold, so the budgets counted from
+  # each unit's own clock add up to one period. The latencies were measured in
+  # the units' layouts. Ports of the top count as timed from the same clock as
+  # the flops behind them.
   set unit_tree_latency {
-    mln_pair_ctrl     30
-    mln_lockstep_cmp  70
-    mln_commit_queue  90
-    mln_store_buffer  90
-    mln_icache       150
-    mln_golden_file  110
-    mln_scrubber      35
-    mln_fill_arbiter  40
-    mln_axi_master    50
-    mln_fault_unit   125
+    mln_pair_ctrl     { 51 20}
+    mln_lockstep_cmp  {104 47}
+    mln_commit_queue  {108 48}
+    mln_store_buffer  {103 49}
+    mln_icache        {336 73}
+    mln_golden_file   {204 42}
+    mln_scrubber      { 36 14}
+    mln_fill_arbiter  { 48 21}
+    mln_axi_master    { 50 20}
+    mln_fault_unit    {142 69}
   }
 
-  # Hold budgets. A net driven by a unit changes no earlier than 80 ps after
-  # the edge, and one from the top no earlier than 20 ps. A driver's minimum
-  # output delay is the uncertainty less that time, so the uncertainty is
-  # charged once across the boundary, in the receiver.
-  set unit_hold_crossing 80
-  set top_hold_crossing  20
+  # Hold budgets. A net changes no earlier than 20 ps after the driver's
+  # clock. A driver's minimum output delay is the uncertainty less that time,
+  # so the uncertainty is charged once across the boundary, in the receiver.
+  set unit_hold_crossing 20
 
   # Nets to ports of the top leave room for the top's own output budget
   set top_output_crossing [expr {0.70 * $clock_period}]
@@ -243,26 +244,34 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
                                                        mln_icache       rst_ni}
   }
 
-  set default_crossing  [expr {$unit_crossing_default * $clock_period}]
-  set_input_delay  -max $default_crossing -clock clk $inputs
-  set_input_delay  -min $unit_hold_crossing -clock clk $inputs
-  set_output_delay -max [expr {$clock_period - $default_crossing}] -clock clk [all_outputs]
-  set_output_delay -min [expr {$clock_uncertainty - $unit_hold_crossing}] -clock clk [all_outputs]
+  # Latencies of this run, setup and hold. Until the clock tree is built the
+  # flops take the setup latency as an ideal network latency, so synthesis and
+  # placement see the port budgets as the routed run does. The port delays
+  # below include the latency, so it is not added to them a second time.
+  lassign [dict get $unit_tree_latency $design_name] own_setup own_hold
+  set_clock_latency $own_setup [get_clocks clk]
+
+  set port_clock       {-clock clk -network_latency_included}
+  set default_crossing [expr {$unit_crossing_default * $clock_period}]
+  set input_max        [expr {$default_crossing + $own_setup}]
+  set input_min        [expr {$unit_hold_crossing + $own_hold}]
+  set output_max       [expr {$clock_period - $default_crossing - $own_setup}]
+  set output_min       [expr {$clock_uncertainty - $unit_hold_crossing - $own_hold}]
+
+  set_input_delay  -max $input_max  {*}$port_clock $inputs
+  set_input_delay  -min $input_min  {*}$port_clock $inputs
+  set_output_delay -max $output_max {*}$port_clock [all_outputs]
+  set_output_delay -min $output_min {*}$port_clock [all_outputs]
 
   set input_crossing [dict create]
-  set input_hold     [dict create]
   foreach {driver output share receivers} $unit_nets {
     set crossing [expr {$share * $clock_period}]
-    set hold     $top_hold_crossing
-    if {$driver ne "top"} {
-      set crossing [expr {$crossing + [dict get $unit_tree_latency $driver]}]
-      set hold     $unit_hold_crossing
-    }
-    if {[lsearch -exact $receivers top] >= 0} {
-      set crossing [expr {min($crossing, $top_output_crossing)}]
-    }
     if {$driver eq $design_name} {
-      set_output_delay -max [expr {$clock_period - $crossing}] -clock clk [get_ports ${output}*]
+      if {[lsearch -exact $receivers top] >= 0} {
+        set crossing [expr {min($crossing, $top_output_crossing)}]
+      }
+      set output_max [expr {$clock_period - $crossing - $own_setup}]
+      set_output_delay -max $output_max {*}$port_clock [get_ports ${output}*]
     }
     foreach {receiver input} $receivers {
       if {$receiver ne $design_name} {
@@ -271,16 +280,10 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
       if {![dict exists $input_crossing $input] || [dict get $input_crossing $input] < $crossing} {
         dict set input_crossing $input $crossing
       }
-      if {![dict exists $input_hold $input] || [dict get $input_hold $input] > $hold} {
-        dict set input_hold $input $hold
-      }
     }
   }
-  dict for {input hold} $input_hold {
-    set_input_delay -min $hold -clock clk [get_ports ${input}*]
-  }
   dict for {input crossing} $input_crossing {
-    set_input_delay -max $crossing -clock clk [get_ports ${input}*]
+    set_input_delay -max [expr {$crossing + $own_setup}] {*}$port_clock [get_ports ${input}*]
   }
 }
 
