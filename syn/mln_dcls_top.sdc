@@ -91,10 +91,14 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     mln_fault_unit    {142 69}
   }
 
-  # Hold budgets. A net changes no earlier than 20 ps after the driver's
-  # clock. A driver's minimum output delay is the uncertainty less that time,
-  # so the uncertainty is charged once across the boundary, in the receiver.
-  set unit_hold_crossing 20
+  # Hold budgets. A net driven by a unit changes no earlier than 60 ps after
+  # the driver's clock, and one from a port of the top no earlier than the
+  # top's 20 ps. A driver's minimum output delay is the uncertainty less that
+  # time, so the uncertainty is charged once across the boundary, in the
+  # receiver. Some of the hold delay is thus built in the driver, where an
+  # input with a late setup crossing would leave it too little room.
+  set unit_hold_crossing 60
+  set top_hold_crossing  20
 
   # Nets to ports of the top leave room for the top's own output budget
   set top_output_crossing [expr {0.70 * $clock_period}]
@@ -264,8 +268,10 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   set_output_delay -min $output_min {*}$port_clock [all_outputs]
 
   set input_crossing [dict create]
+  set input_hold     [dict create]
   foreach {driver output share receivers} $unit_nets {
     set crossing [expr {$share * $clock_period}]
+    set hold     [expr {$driver eq "top" ? $top_hold_crossing : $unit_hold_crossing}]
     if {$driver eq $design_name} {
       if {[lsearch -exact $receivers top] >= 0} {
         set crossing [expr {min($crossing, $top_output_crossing)}]
@@ -280,10 +286,16 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
       if {![dict exists $input_crossing $input] || [dict get $input_crossing $input] < $crossing} {
         dict set input_crossing $input $crossing
       }
+      if {![dict exists $input_hold $input] || [dict get $input_hold $input] > $hold} {
+        dict set input_hold $input $hold
+      }
     }
   }
   dict for {input crossing} $input_crossing {
     set_input_delay -max [expr {$crossing + $own_setup}] {*}$port_clock [get_ports ${input}*]
+  }
+  dict for {input hold} $input_hold {
+    set_input_delay -min [expr {$hold + $own_hold}] {*}$port_clock [get_ports ${input}*]
   }
 }
 
