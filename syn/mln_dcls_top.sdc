@@ -68,6 +68,8 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # The shares split the slack of the worst path through each net in
   # proportion to the path's delay on each side. The delays were taken from
   # unit synthesis runs with the top's 0.30 port budgets and ideal clocks.
+  # Nets from flops take at least 0.15 where the receiver allows it, because
+  # the flops of a unit's latest leaves need that long to reach the port.
   # Ports on no net keep the default.
   set unit_crossing_default 0.50
 
@@ -106,25 +108,25 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
   # Driver, its output, crossing share, receivers and their inputs. The
   # driver top stands for a port or the reset synchronizer of the top.
   set unit_nets {
-    mln_pair_ctrl     ctrl_clear_o              0.14  {mln_fill_arbiter pair_arb_clear_i
+    mln_pair_ctrl     ctrl_clear_o              0.15  {mln_fill_arbiter pair_arb_clear_i
                                                        mln_lockstep_cmp ctrl_cmp_clear_i
                                                        mln_commit_queue ctrl_cq_clear_i
                                                        mln_store_buffer ctrl_sb_clear_i
                                                        mln_icache       ctrl_icache_clear_i
                                                        mln_scrubber     ctrl_scrub_clear_i}
-    mln_pair_ctrl     ctrl_fcu_event_o          0.13  {mln_fault_unit   pair_fcu_event_i}
-    mln_pair_ctrl     ctrl_fence_o              0.13  {mln_lockstep_cmp ctrl_cmp_fence_i
+    mln_pair_ctrl     ctrl_fcu_event_o          0.15  {mln_fault_unit   pair_fcu_event_i}
+    mln_pair_ctrl     ctrl_fence_o              0.15  {mln_lockstep_cmp ctrl_cmp_fence_i
                                                        mln_commit_queue ctrl_cq_drop_i
                                                        mln_store_buffer ctrl_sb_fence_i
                                                        mln_icache       ctrl_icache_flush_i}
     mln_pair_ctrl     ctrl_golden_init_o        0.15  {mln_golden_file  ctrl_golden_init_i}
-    mln_pair_ctrl     ctrl_golden_restore_o     0.14  {mln_golden_file  ctrl_golden_restore_i
+    mln_pair_ctrl     ctrl_golden_restore_o     0.15  {mln_golden_file  ctrl_golden_restore_i
                                                        mln_store_buffer ctrl_sb_restore_i
                                                        mln_scrubber     ctrl_scrub_pause_i
                                                        mln_lockstep_cmp ctrl_cmp_clear_i
                                                        top              dcls_core_o}
     mln_pair_ctrl     ctrl_regs_status_o        0.21  {mln_fault_unit   pair_regs_status_i}
-    mln_pair_ctrl     ctrl_run_o                0.09  {mln_fill_arbiter pair_arb_run_i
+    mln_pair_ctrl     ctrl_run_o                0.15  {mln_fill_arbiter pair_arb_run_i
                                                        mln_lockstep_cmp ctrl_cmp_run_i
                                                        mln_store_buffer ctrl_sb_run_i
                                                        mln_icache       ctrl_icache_run_i
@@ -143,7 +145,7 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     mln_lockstep_cmp  cmp_data_verified_o       0.44  {mln_store_buffer cmp_sb_verify_i}
     mln_lockstep_cmp  cmp_mask_o                0.69  {mln_pair_ctrl    cmp_ctrl_mask_i}
     mln_lockstep_cmp  cmp_mismatch_o            0.29  {mln_pair_ctrl    cmp_ctrl_mismatch_i}
-    mln_lockstep_cmp  cmp_read_block_o          0.10  {mln_store_buffer cmp_sb_block_i
+    mln_lockstep_cmp  cmp_read_block_o          0.15  {mln_store_buffer cmp_sb_block_i
                                                        mln_fill_arbiter pair_arb_rd_req_i}
     mln_lockstep_cmp  cmp_retire_o              0.25  {mln_commit_queue cmp_cq_record_i
                                                        mln_store_buffer cmp_sb_retire_i
@@ -162,27 +164,27 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     mln_store_buffer  sb_ctrl_replay_fault_o    0.52  {mln_pair_ctrl    sb_ctrl_replay_fault_i}
     mln_store_buffer  sb_fcu_event_o            0.29  {mln_fault_unit   pair_fcu_event_i}
     mln_icache        icache_arb_rd_req_o       0.23  {mln_fill_arbiter pair_arb_rd_req_i}
-    mln_icache        icache_arb_token_take_o   0.12  {mln_fill_arbiter pair_arb_token_take_i
+    mln_icache        icache_arb_token_take_o   0.15  {mln_fill_arbiter pair_arb_token_take_i
                                                        mln_pair_ctrl    icache_ctrl_token_take_i}
     mln_icache        icache_core_ready_o       0.57  {top              dcls_core_o
                                                        mln_lockstep_cmp pair_cmp_fetch_accept_i}
     mln_icache        icache_core_rsp_o         0.21  {top              dcls_core_o}
     mln_icache        icache_ctrl_busy_o        0.25  {mln_pair_ctrl    icache_ctrl_busy_i}
     mln_icache        icache_fcu_fetch_event_o  0.22  {mln_fault_unit   pair_fcu_event_i}
-    mln_icache        icache_fcu_fill_event_o   0.13  {mln_fault_unit   pair_fcu_event_i}
-    mln_icache        icache_fcu_scrub_event_o  0.12  {mln_scrubber     icache_scrub_event_i}
+    mln_icache        icache_fcu_fill_event_o   0.15  {mln_fault_unit   pair_fcu_event_i}
+    mln_icache        icache_fcu_scrub_event_o  0.14  {mln_scrubber     icache_scrub_event_i}
     mln_icache        icache_scrub_ack_o        0.62  {mln_scrubber     icache_scrub_ack_i}
     mln_golden_file   golden_core_restore_o     0.30  {top              dcls_core_o
                                                        mln_pair_ctrl    golden_ctrl_restore_last_i}
     mln_golden_file   golden_ctrl_error_o       0.28  {mln_pair_ctrl    golden_ctrl_error_i}
     mln_golden_file   golden_ctrl_init_done_o   0.38  {mln_pair_ctrl    golden_ctrl_init_done_i}
-    mln_golden_file   golden_ctrl_unusable_o    0.14  {mln_pair_ctrl    golden_ctrl_unusable_i}
+    mln_golden_file   golden_ctrl_unusable_o    0.15  {mln_pair_ctrl    golden_ctrl_unusable_i}
     mln_golden_file   golden_scrub_ack_o        0.59  {mln_scrubber     golden_scrub_ack_i}
-    mln_golden_file   golden_scrub_event_o      0.11  {mln_scrubber     golden_scrub_event_i}
-    mln_scrubber      scrub_ctrl_sweep_done_o   0.13  {mln_pair_ctrl    scrub_ctrl_sweep_done_i}
+    mln_golden_file   golden_scrub_event_o      0.15  {mln_scrubber     golden_scrub_event_i}
+    mln_scrubber      scrub_ctrl_sweep_done_o   0.15  {mln_pair_ctrl    scrub_ctrl_sweep_done_i}
     mln_scrubber      scrub_fcu_event_o         0.28  {mln_fault_unit   pair_fcu_event_i}
     mln_scrubber      scrub_golden_req_o        0.20  {mln_golden_file  scrub_golden_req_i}
-    mln_scrubber      scrub_icache_req_o        0.12  {mln_icache       scrub_icache_req_i}
+    mln_scrubber      scrub_icache_req_o        0.15  {mln_icache       scrub_icache_req_i}
     mln_fill_arbiter  arb_axi_rd_o              0.85  {mln_axi_master   arb_axi_rd_i}
     mln_fill_arbiter  arb_pair_grant_o          0.78  {mln_icache       arb_icache_grant_i
                                                        mln_store_buffer arb_sb_grant_i}
@@ -208,7 +210,7 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     mln_fault_unit    apb_pslverr_o             0.66  {top              apb_pslverr_o}
     mln_fault_unit    irq_error_o               0.22  {top              irq_error_o}
     mln_fault_unit    irq_fatal_o               0.22  {top              irq_fatal_o}
-    mln_fault_unit    regs_cfg_o                0.12  {mln_icache       cfg_i
+    mln_fault_unit    regs_cfg_o                0.15  {mln_icache       cfg_i
                                                        mln_store_buffer cfg_i
                                                        mln_scrubber     cfg_i
                                                        mln_pair_ctrl    regs_ctrl_retry_window_i
