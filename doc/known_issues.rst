@@ -21,8 +21,9 @@ Layout                                 ``make pnr`` does not exist yet. Routing 
                                        575 MHz at the slow and fast corners, with no DRC
                                        violation and no negative setup or hold slack, is
                                        unchecked.
-Routed-netlist equivalence             not run, since there is no routed netlist
-Gate-level test from X                 the synthesized netlist has not been simulated
+Routed-netlist equivalence             proved for the layout runs of ``mln_fault_unit``,
+                                       ``mln_fill_arbiter``, ``mln_pair_ctrl`` and
+                                       ``mln_scrubber``. The other runs were not proved.
 Formal proof of the golden file and    the golden file and the scrubber are checked by
 the scrubber                           concurrent assertions in simulation only
 =====================================  ============================================================
@@ -81,9 +82,10 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            which verified stores wait for AW or W behind other pairs'
                                            writes, as part of the AXI drain. Under the random backpressure
                                            of the program tests the figure is at most 93 cycles
-                                           (``top_target_restart_120_busy``), but with those waits counted
-                                           in, a restart took up to 139 cycles, so the time a pair is out
-                                           of service depends on the write traffic of the other pairs.
+                                           (``top_target_restart_120_busy``). With those waits counted in,
+                                           a restart took up to 116 cycles in that test and 139 in an
+                                           earlier program test, so the time a pair is out of service
+                                           depends on the write traffic of the other pairs.
 Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
                                            word stays until a commit rewrites the word, and every restore
                                            reports it again.
@@ -111,4 +113,22 @@ Calibrated corner tests                    ``top_scrub_same_set`` (tag-error mee
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.
                                            They then fail, they do not pass silently.
+Reset pulses in the top's proof            The full top is proved equal to its RTL with the checker's
+                                           control rule off, because the three equal copies of the reset
+                                           synchronizer's last stage leave the flop that drives the clears
+                                           without a partner of its own. The proof does not look for pulses
+                                           on the clears. A trace of the synthesized netlist shows every
+                                           clear pin driven from ``rst_ni``, the synchronizer or a constant
+                                           through buffers and inverters only. The unit proofs of the routed
+                                           netlists keep the rule.
+Macro models of the netlist test           The fake SRAM and register-file macros have no behavioral
+                                           description in the PDK, and its shipped models OR a write into
+                                           the old word. The netlist test uses models of ``dv/gate`` that
+                                           hold the read data while a macro is idle or writes, which is
+                                           what the RAM wrappers assume. A macro that behaves otherwise is
+                                           not covered.
+Scope of the netlist test                  One program test (``program_all``, seed 5) runs on the
+                                           synthesized netlist, without timing and without fault
+                                           injection, since the backdoor needs the RTL hierarchy. The
+                                           routed netlists are not simulated.
 =========================================  ================================================================
