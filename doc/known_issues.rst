@@ -17,10 +17,11 @@ lists them with the requirement they leave open.
 =====================================  ============================================================
 Step                                   Open requirement
 =====================================  ============================================================
-Layout                                 ``make pnr`` does not exist yet. Routing of the block at
-                                       575 MHz at the slow and fast corners, with no DRC
-                                       violation and no negative setup or hold slack, is
-                                       unchecked.
+Layout of the assembled top            ``make pnr`` lays out the ten units one by one (section 3
+                                       for the two that miss). The top's clock tree, the wires
+                                       between units and the glue of ``mln_pair`` and the top
+                                       (1,672 flops of the shadow delay lines, port gating and
+                                       the reset synchronizer) are in no layout run.
 Routed-netlist equivalence             proved for the layout runs of ``mln_fault_unit``,
                                        ``mln_fill_arbiter``, ``mln_pair_ctrl`` and
                                        ``mln_scrubber``. The other runs were not proved.
@@ -54,6 +55,11 @@ Target                                   Requirement  Best figure               
 =======================================  ===========  ========================================  ===============
 Clock of the full build at the slow      575 MHz      worst setup slack -28.5 ps on this        ``make synth``
 corner                                                release, -14.7 ps one change before it
+Layout of ``mln_icache``                 575 MHz      setup slack -14.0 ps at WC on 10 flops    ``make pnr``
+                                                      of the fill slots, hold slack -43.4 ps
+                                                      at BC on their two state flops
+Layout of ``mln_scrubber``               575 MHz      setup slack -18.2 ps at WC on one bit of  ``make pnr``
+                                                      the golden file request output
 =======================================  ===========  ========================================  ===============
 
 Two rounds of RTL changes were made for the clock (section 5 of the synthesis
@@ -127,6 +133,23 @@ Macro models of the netlist test           The fake SRAM and register-file macro
                                            hold the read data while a macro is idle or writes, which is
                                            what the RAM wrappers assume. A macro that behaves otherwise is
                                            not covered.
+Unit layout budgets                        The port budgets of the unit runs come from unit synthesis
+                                           with the top's 0.30 port budgets, and each run's port delays
+                                           are moved by a clock tree latency measured in an earlier
+                                           layout of the unit. The final trees differ (the cache's latest
+                                           leaf is at 266 ps against the 336 ps used, the AXI master's at
+                                           78 ps against 50 ps), and the top's own tree is not built, so
+                                           timing across unit boundaries is checked only against these
+                                           budgets. Re-measuring the cache's latency would give its inputs
+                                           about 70 ps more, which was not tried after two attempts.
+Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and
+                                           outputs. The cache grows from 21,922 cells in synthesis to
+                                           37,927 routed, close to the 40,000 cells allowed for one run,
+                                           and the AXI master from 1,746 to 5,000.
+Unit layouts with little slack             The AXI master passes setup by 0.8 ps, from the arbiter's read
+                                           request into the AR register, and the pair controller by
+                                           5.3 ps, from the scrubber's sweep flag through the unit to its
+                                           status output.
 Scope of the netlist test                  One program test (``program_all``, seed 5) runs on the
                                            synthesized netlist, without timing and without fault
                                            injection, since the backdoor needs the RTL hierarchy. The

@@ -118,9 +118,10 @@ that produced it; the targets are the requirements' figures.
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached | `make coverage` |
 | Mutants | every one caught, at most two waived | 34 rows in the run: 32 killed, 2 equivalent mutants waived with reasons; 6 rows left the run because RTL changes rewrote their lines | `make mutants` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass; the cache misses by 14.0 ps (setup) and 43.4 ps (hold), the scrubber by 18.2 ps (setup); every net routed and no DRC violation in all ten; figures of each run in `layout/README.rst` | `make pnr` |
 
-Layout (`make pnr`), equivalence of a routed netlist and a gate-level test
-from X were not run.
+Equivalence of a routed netlist and a gate-level test from X were not run.
+The units are laid out one by one, and the assembled top is not laid out.
 
 ## Known issues
 
@@ -129,8 +130,11 @@ from X were not run.
 - The full build misses 575 MHz in synthesis at the slow corner (worst setup
   slack -28.5 ps, `make synth`), and thousands of endpoints hold less than 10%
   of the period. Two rounds of RTL changes did not close it.
-- Layout (`make pnr`), routed-netlist equivalence and the gate-level test from
-  X have not been run, so the block is not ready for tape-out.
+- Two of the ten unit layouts miss 575 MHz after routing: the cache by
+  14.0 ps (setup) and 43.4 ps (hold), the scrubber by 18.2 ps (setup)
+  (`make pnr`). The assembled top is not laid out.
+- Routed-netlist equivalence and the gate-level test from X have not been
+  run, so the block is not ready for tape-out.
 - The golden file and the scrubber have concurrent assertions in simulation
   but no formal proof.
 - The victim fill latency in the storm meets 48 cycles with no margin on some
