@@ -118,7 +118,7 @@ that produced it; the targets are the requirements' figures.
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached | `make coverage` |
 | Mutants | every one caught, at most two waived | 34 rows in the run: 32 killed, 2 equivalent mutants waived with reasons; 6 rows left the run because RTL changes rewrote their lines | `make mutants` |
-| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass; the cache misses by 14.0 ps (setup) and 43.4 ps (hold), the scrubber by 18.2 ps (setup); every net routed and no DRC violation in all ten; figures of each run in `layout/README.rst` | `make pnr` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass, and the cache misses by 14.0 ps (setup) and 43.4 ps (hold) and the scrubber by 18.2 ps (setup). Every net is routed with no DRC violation in all ten. The figures of each run are in `layout/README.rst` | `make pnr` |
 
 Equivalence of a routed netlist and a gate-level test from X were not run.
 The units are laid out one by one, and the assembled top is not laid out.
