@@ -656,7 +656,10 @@ netlist without reset          as above                 as above        15 s    
 
 The routed netlists are those of the ten layout runs of this release, made
 from the same RTL. The proofs do not depend on timing, so they also hold for
-the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``).
+the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``). The
+logic of ``mln_pair`` and of the top outside these units (the shadow delay
+lines, the port gating and the reset synchronizer) is in no layout run, and
+only the proof of the synthesized top covers it.
 
 The full top's proof runs with the control rule off. Its reset synchronizer
 keeps three equal copies of the last stage (``mln_reset_sync``), and the
