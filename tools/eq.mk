@@ -14,7 +14,7 @@ EQ_BUDGET_S ?= 1800
 # Units of the layout, one run each
 EQ_UNITS    ?= $(PNR_UNITS)
 
-# routed: the netlists of the layout runs; synth: own synthesis of each unit
+# routed takes the netlists of the layout runs, synth a synthesis run of its own
 EQ_SOURCE   ?= routed
 
 # Routed netlist and synthesis stages of one layout run
@@ -42,7 +42,7 @@ eq_stages    = $(if $(filter synth,$(EQ_SOURCE)),$(EQ_SYN_DIR)/$(1).stages,$(cal
 # Synthesis with stages, same script and constraints as make synth
 # ----------------------------------------------------------------------------
 
-# The slack is not judged here; make synth does that.
+# The slack is judged by make synth, not here
 $(EQ_SYN_DIR)/%.v: $(EQ_SOURCES) $(EQ_LIST) $(SYN_SDC) $(SYN_SCRIPT)
 	@mkdir -p $(EQ_SYN_DIR)
 	@rm -f $@

@@ -62,7 +62,7 @@ gate-test-%: tools-check $(GATE_DIR)/$(TOP)_gates.v
 	echo "PASS netlist test $*"
 
 # ----------------------------------------------------------------------------
-# The x check itself: with the netlist never reset it has to fail
+# The x check must fail on a netlist that is never reset
 # ----------------------------------------------------------------------------
 
 gate-no-reset: tools-check $(GATE_DIR)/$(TOP)_gates.v
