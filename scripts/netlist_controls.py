@@ -18,7 +18,7 @@ PIN_RE = re.compile(r"^\s*\.(\w+)\((.*?)\),?$")
 ASSIGN_RE = re.compile(r"^\s*assign\s+(\S+)\s*=\s*(\S+)\s*;$")
 INPUT_RE = re.compile(r"^\s*input\s+(?:\[[^\]]*\]\s*)?(\w+)\s*;")
 
-# Cells passed through on the way back from a pin, and their input pin
+# Buffers and inverters, passed on the way back from a pin
 PASS_CELL_RE = re.compile(r"^(BUF|HB\d|INV)\w*_ASAP7_75t_R$")
 
 FLOP_RE = re.compile(r"^DFF\w*_ASAP7_75t_R$")
