@@ -674,6 +674,12 @@ only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
 rest are tied. The unit proofs keep the rule, since no unit holds the
 synchronizer.
 
+Two probes showed that these checks can fail. An inverter at a trace output
+of the top's netlist replaced by a buffer made ``program_all`` fail on its
+first verified record, and an AND gate of the routed ``mln_scrubber`` replaced
+by an OR gate made its proof end with exit 1 (not equivalent). The probes were
+run by hand and are not part of the targets.
+
 ``make gate`` takes about five minutes with the synthesis run of the top, so
 it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
 part of it either.
