@@ -31,8 +31,8 @@ module mln_gate_x_checker
   function automatic string unknown_outputs();
     string names;
     names = "";
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      for (int r = 0; r < NUM_ROLES; r++) begin
+    for (int p = 0; p < int'(NUM_PAIRS); p++) begin
+      for (int r = 0; r < int'(NUM_ROLES); r++) begin
         if ($isunknown(dcls_core_o[p][r].rst_n)) names = {names, $sformatf(" core[%0d][%0d].rst_n", p, r)};
         if ($isunknown(dcls_core_o[p][r].fetch_ready)) begin
           names = {names, $sformatf(" core[%0d][%0d].fetch_ready", p, r)};
