@@ -581,9 +581,9 @@ C18   bucket depth lowered to the spent count or below and raised back, and a ta
 The equivalence checker proves each routed netlist of the unit-by-unit layout
 and the synthesized netlist of the full top equal to the RTL. The reference
 is read from ``rtl/mln_dcls_top.f`` with the macro define and the parameters
-of the synthesis run, and the macros are compared at their pins. A proof
-passes only when the checker ends with a proof. A difference, no answer within
-the budget of 1800 s, or a missing netlist fails the target.
+of the synthesis run, and the macros are compared at their pins. Only a
+completed proof passes. A difference, no answer within the budget of 1800 s,
+or a missing netlist fails the target.
 
 The synthesized netlist of the full top (default parameters) also runs three
 top-level tests in the simulator with the PDK's cell models, without timing.
