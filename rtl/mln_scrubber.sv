@@ -5,7 +5,10 @@
 module mln_scrubber
   import mln_pkg::*;
 #(
-  parameter bit GOLDEN_EN = 1'b1
+  parameter bit          GOLDEN_EN   = 1'b1,
+  // Sweep size, reduced only by the proof
+  parameter int unsigned SWEEP_ROWS  = CACHE_ROWS,
+  parameter int unsigned SWEEP_WORDS = GOLDEN_WORDS
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -37,8 +40,8 @@ module mln_scrubber
 );
 
   localparam int unsigned                 INTERVAL_W  = 16;
-  localparam logic [ROW_IDX_W-1:0]        ROW_LAST    = ROW_IDX_W'(CACHE_ROWS - 1);
-  localparam logic [RESTORE_TARGET_W-1:0] TARGET_LAST = RESTORE_TARGET_W'(GOLDEN_WORDS - 1);
+  localparam logic [ROW_IDX_W-1:0]        ROW_LAST    = ROW_IDX_W'(SWEEP_ROWS - 1);
+  localparam logic [RESTORE_TARGET_W-1:0] TARGET_LAST = RESTORE_TARGET_W'(SWEEP_WORDS - 1);
 
   // A cache read acknowledged in cycle a shows its first event in a+5 at the
   // latest, when the read is held behind a fill row. An idle event input from
@@ -88,7 +91,7 @@ module mln_scrubber
     end else if (row_ack) begin
       row_req_q.valid  <= !(GOLDEN_EN && rows_done);
       row_req_q.forced <= 1'b0;
-      row_req_q.row    <= row_req_q.row + 1'b1;
+      row_req_q.row    <= rows_done ? '0 : row_req_q.row + 1'b1;
     end else if (row_req_q.valid) begin
       row_req_q.forced <= row_req_q.forced || wait_over;
     end else if (golden_done) begin

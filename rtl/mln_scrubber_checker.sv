@@ -7,7 +7,9 @@
 module mln_scrubber_checker
   import mln_pkg::*;
 #(
-  parameter bit GOLDEN_EN = 1'b1
+  parameter bit          GOLDEN_EN   = 1'b1,
+  parameter int unsigned SWEEP_ROWS  = CACHE_ROWS,
+  parameter int unsigned SWEEP_WORDS = GOLDEN_WORDS
 ) (
   input logic                  clk_i,
   input logic                  rst_ni,
@@ -27,21 +29,25 @@ module mln_scrubber_checker
   localparam int unsigned COUNT_W       = 32;
   localparam int unsigned DRAIN_CYCLES  = 5;
   localparam int unsigned GOLDEN_DELAY  = 4;
-  localparam int unsigned GOLDEN_CYCLES = GOLDEN_EN ? GOLDEN_WORDS + DRAIN_CYCLES : 0;
+  localparam int unsigned GOLDEN_CYCLES = GOLDEN_EN ? SWEEP_WORDS + DRAIN_CYCLES : 0;
+
+  localparam logic [       ROW_IDX_W-1:0] ROW_LAST    = ROW_IDX_W'(SWEEP_ROWS - 1);
+  localparam logic [RESTORE_TARGET_W-1:0] TARGET_LAST = RESTORE_TARGET_W'(SWEEP_WORDS - 1);
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
 
   logic row_ack;
+  logic last_row_ack;
   logic golden_ack;
   logic last_ack;
 
-  assign row_ack    = scrub_icache_req_o.valid && icache_scrub_ack_i;
-  assign golden_ack = scrub_golden_req_o.valid && golden_scrub_ack_i;
-  assign last_ack   = GOLDEN_EN ?
-      (golden_ack && (scrub_golden_req_o.target == RESTORE_TARGET_W'(GOLDEN_WORDS - 1))) :
-      (row_ack && (scrub_icache_req_o.row == ROW_IDX_W'(CACHE_ROWS - 1)));
+  assign row_ack      = scrub_icache_req_o.valid && icache_scrub_ack_i;
+  assign last_row_ack = row_ack && (scrub_icache_req_o.row == ROW_LAST);
+  assign golden_ack   = scrub_golden_req_o.valid && golden_scrub_ack_i;
+  assign last_ack     = GOLDEN_EN ? (golden_ack && (scrub_golden_req_o.target == TARGET_LAST)) :
+      last_row_ack;
 
   // ==========================================================================
   // Expected order
@@ -57,7 +63,7 @@ module mln_scrubber_checker
     end else if (ctrl_scrub_clear_i) begin
       expected_row_q <= '0;
     end else if (row_ack) begin
-      expected_row_q <= expected_row_q + 1'b1;
+      expected_row_q <= last_row_ack ? '0 : expected_row_q + 1'b1;
     end
   end
 
@@ -69,7 +75,7 @@ module mln_scrubber_checker
       expected_target_q <= '0;
       rows_swept_q      <= 1'b0;
     end else begin
-      if (row_ack && (scrub_icache_req_o.row == ROW_IDX_W'(CACHE_ROWS - 1))) rows_swept_q <= 1'b1;
+      if (last_row_ack) rows_swept_q <= 1'b1;
       if (golden_ack) expected_target_q <= expected_target_q + 1'b1;
     end
   end
@@ -104,21 +110,46 @@ module mln_scrubber_checker
   end
 
   // ==========================================================================
+  // Golden scan
+  // ==========================================================================
+
+  // The scan opens in the cycle after the first cycle without a cache event,
+  // from the fifth after the last row's acknowledge on
+  logic [2:0] scan_wait_q;
+  logic       scan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_wait_q <= '0;
+      scan_q      <= 1'b0;
+    end else if (ctrl_scrub_clear_i || last_ack) begin
+      scan_wait_q <= '0;
+      scan_q      <= 1'b0;
+    end else if (GOLDEN_EN && last_row_ack) begin
+      scan_wait_q <= 3'd1;
+    end else if ((scan_wait_q == 3'(DRAIN_CYCLES)) && !icache_scrub_event_i.valid) begin
+      scan_wait_q <= '0;
+      scan_q      <= 1'b1;
+    end else if ((scan_wait_q != '0) && (scan_wait_q != 3'(DRAIN_CYCLES))) begin
+      scan_wait_q <= scan_wait_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Sweep time and its allowance
   // ==========================================================================
 
-  // Cycles with a cache event, a pause or an unanswered golden request may
-  // each delay the sweep by one cycle
+  // Cycles with a cache event, and cycles of the golden scan without an
+  // acknowledge (pauses included), may each delay the sweep by one cycle
   logic [COUNT_W-1:0] sweep_cycles_q;
   logic [COUNT_W-1:0] slack_q;
   logic [       15:0] interval_max_q;
   logic [COUNT_W-1:0] sweep_bound;
   logic               delay_cycle;
 
-  assign delay_cycle = icache_scrub_event_i.valid || ctrl_scrub_pause_i ||
-                       (scrub_golden_req_o.valid && !golden_scrub_ack_i);
+  assign delay_cycle = icache_scrub_event_i.valid || (scan_q && !golden_ack);
 
-  assign sweep_bound = CACHE_ROWS * (COUNT_W'(interval_max_q) + 1) + GOLDEN_CYCLES + slack_q;
+  assign sweep_bound = SWEEP_ROWS * (COUNT_W'(interval_max_q) + 1) + GOLDEN_CYCLES + slack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,13 +217,18 @@ module mln_scrubber_checker
 
   a_golden_target_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scrub_golden_req_o.valid |-> scrub_golden_req_o.target < RESTORE_TARGET_W'(GOLDEN_WORDS))
+    scrub_golden_req_o.valid |-> scrub_golden_req_o.target < RESTORE_TARGET_W'(SWEEP_WORDS))
   else $error("golden target %0d out of range", scrub_golden_req_o.target);
 
   a_golden_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     GOLDEN_EN || !scrub_golden_req_o.valid)
   else $error("golden request without the golden file");
+
+  a_golden_scan_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_golden_req_o.valid == (scan_q && !ctrl_scrub_pause_i))
+  else $error("golden request %0s the scan", scrub_golden_req_o.valid ? "outside" : "missing in");
 
   a_golden_paused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -207,6 +243,14 @@ module mln_scrubber_checker
   // ==========================================================================
   // Sweep
   // ==========================================================================
+
+  // The cache refuses a forced read only while its event queue is full, so
+  // an event follows. The sweep bound rests on this, and the proof assumes it.
+  a_forced_refusal_paid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (scrub_icache_req_o.valid && scrub_icache_req_o.forced && !icache_scrub_ack_i) |=>
+      icache_scrub_event_i.valid)
+  else $error("forced read refused without a cache event in the next cycle");
 
   a_sweep_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,7 +6,9 @@
 // file list alone, and the base build leaves it without a target.
 
 bind mln_scrubber mln_scrubber_checker #(
-    .GOLDEN_EN(GOLDEN_EN)
+    .GOLDEN_EN  (GOLDEN_EN),
+    .SWEEP_ROWS (SWEEP_ROWS),
+    .SWEEP_WORDS(SWEEP_WORDS)
 ) u_checker (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
