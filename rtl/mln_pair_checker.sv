@@ -16,6 +16,8 @@ module mln_pair_checker
   input mln_core_out_t [NUM_ROLES-1:0] core_pair_i,
   input mln_core_in_t  [NUM_ROLES-1:0] pair_core_o,
   input mln_rd_req_t   [ RD_SRC_N-1:0] pair_arb_rd_req_o,
+  input mln_wr_req_t                   pair_axi_wr_req_o,
+  input mln_pair_status_t              pair_regs_status_o,
   input logic                          ctrl_run,
   input logic                          ctrl_restore,
   input logic                          ctrl_fence,
@@ -94,6 +96,12 @@ module mln_pair_checker
       pair_arb_rd_req_o[source].valid |-> !cmp_block)
     else $error("read request %0d offered after a mismatch latched", source);
   end
+
+  // A held or fenced pair writes nothing, and both its cores stay in reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_regs_status_o.state inside {PAIR_HELD, PAIR_FENCED}
+        |-> !pair_axi_wr_req_o.valid && !main_in.rst_n && !shadow_in.rst_n)
+  else $error("pair in %s writes or runs a core", pair_regs_status_o.state.name());
 
   // Ports close in the cycle of the mismatch and stay closed until RUN
   logic mismatch_seen_q;

@@ -310,6 +310,89 @@ module mln_pair_ctrl_checker
     else $error("golden error in RESTORE without its event in the next cycle");
   end
 
+  // ==========================================================================
+  // Retry limit against a reference count
+  // ==========================================================================
+
+  // Mismatches in RUN since the last pair clear, or since the retry window
+  // last saw K commits in one stay in RUN, counting the present stay's own
+  logic        run_entry;
+  logic        cleared;
+  logic [15:0] commits;
+  logic [15:0] commits_q;
+  logic        window_full;
+  logic [ 2:0] streak;
+  logic [ 2:0] streak_q;
+
+  assign run_entry   = (state_q == PAIR_RUN) && (state_prev_q != PAIR_RUN);
+  assign cleared     = (state_q == PAIR_RESET) && (state_prev_q == PAIR_DRAIN);
+  assign commits     = run_entry ? '0 : commits_q;
+  assign window_full = (state_q == PAIR_RUN) && (regs_ctrl_retry_window_i != '0)
+      && (commits >= regs_ctrl_retry_window_i);
+  assign streak      = cleared ? '0 : streak_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commits_q <= '0;
+      streak_q  <= '0;
+    end else begin
+      commits_q <= commits + 16'((state_q == PAIR_RUN) && cmp_ctrl_commit_i && (commits != '1));
+      if (state_q == PAIR_RUN) begin
+        streak_q <= (window_full ? '0 : streak) + 3'(cmp_ctrl_mismatch_i);
+      end else begin
+        streak_q <= streak;
+      end
+    end
+  end
+
+  if (ROLLBACK_EN) begin : g_retry_limit
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && (state_prev_q == PAIR_DRAIN) && (state_q inside {PAIR_RESTORE, PAIR_HELD})
+          |-> (state_q == PAIR_HELD) == ((streak_q > 3'(RETRY_LIMIT)) || $past(golden_ctrl_unusable_i)
+                                         || $past(sb_fault_seen_q)))
+    else $error("mismatch %0d since the retry count last cleared ended in %s", streak_q, state_q.name());
+  end
+
+  // ==========================================================================
+  // HELD, FENCED and the length of RESTORE
+  // ==========================================================================
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {PAIR_HELD, PAIR_FENCED} |-> !ctrl_run_o && !ctrl_fence_o && !ctrl_clear_o
+        && !ctrl_golden_restore_o && !ctrl_golden_init_o)
+  else $error("pair in %s released or commanded", state_q.name());
+
+  // Cycles of the present RESTORE before this one
+  localparam int unsigned RESTORE_LAST_WORD = 84;
+
+  logic [6:0] restore_age;
+  logic [6:0] restore_age_q;
+
+  assign restore_age = (state_prev_q == PAIR_RESTORE) ? restore_age_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_age_q <= '0;
+    end else if ((state_q == PAIR_RESTORE) && (restore_age != '1)) begin
+      restore_age_q <= restore_age + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PAIR_RESTORE) |-> restore_age <= 7'(RESTORE_LAST_WORD))
+  else $error("RESTORE longer than %0d cycles", RESTORE_LAST_WORD + 1);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    started_q && (state_prev_q == PAIR_RESTORE) && (state_q != PAIR_RESTORE)
+        |-> (state_q inside {PAIR_RUN, PAIR_HELD}) || $past(regs_ctrl_i.reset_req))
+  else $error("RESTORE left for %s without a software pair reset", state_q.name());
+
+  // The proof assumes this rule of the golden file
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PAIR_RESTORE) && (restore_age >= 7'(RESTORE_LAST_WORD))
+        |-> golden_ctrl_restore_last_i || (golden_ctrl_error_i.valid && golden_ctrl_error_i.uncorrectable))
+  else $error("golden stream not ended by cycle %0d of RESTORE", RESTORE_LAST_WORD);
+
   // verilog_format: on
 
 endmodule

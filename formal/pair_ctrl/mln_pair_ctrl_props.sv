@@ -98,7 +98,7 @@ module mln_pair_ctrl_props
       streak_q  <= '0;
       pending_q <= 1'b0;
     end else begin
-      commits_q <= commits + 16'(cmp_ctrl_commit_i && (commits != '1));
+      commits_q <= commits + 16'(in_run && cmp_ctrl_commit_i && (commits != '1));
       if (in_run) begin
         streak_q  <= (window_full ? '0 : streak) + STREAK_W'(cmp_ctrl_mismatch_i);
         pending_q <= cmp_ctrl_mismatch_i;
@@ -154,11 +154,10 @@ module mln_pair_ctrl_props
   // Environment
   // ==========================================================================
 
-  // Commits come only from clean compares in RUN, and the golden file sends
-  // its final word or a double error by the 84th cycle of the level
+  // The golden file sends its final word or a double error by the 84th
+  // cycle of the level
   always_comb begin
     if (rst_ni) begin
-      if (cmp_ctrl_commit_i) assume (in_run && !cmp_ctrl_mismatch_i);
       if (ctrl_golden_restore_o && (restore_age >= 7'(RESTORE_LAST_WORD))) begin
         assume (golden_ctrl_restore_last_i || double_error);
       end

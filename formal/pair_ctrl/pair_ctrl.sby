@@ -1,7 +1,7 @@
 # Run from the repository root; the work folder goes where -d points.
-# The controller of the rollback build with every input free, but for two
-# rules of the specification: commits come only from clean compares in RUN,
-# and the golden file ends its stream by the 84th cycle of the restore level.
+# The controller of the rollback build with every input free, but for one
+# rule of the specification: the golden file ends its stream by the 84th
+# cycle of the restore level.
 # The proof is by induction, so it holds at every depth.
 
 [options]
