@@ -47,7 +47,27 @@ bind mln_pair_ctrl mln_pair_ctrl_cover u_pair_ctrl_cover (
     .ctrl_regs_status_o (ctrl_regs_status_o),
     .cmp_ctrl_mismatch_i(cmp_ctrl_mismatch_i),
     .arb_ctrl_overdraw_i(arb_ctrl_overdraw_i),
+    .golden_ctrl_error_i(golden_ctrl_error_i),
     .ctrl_fcu_event_o   (ctrl_fcu_event_o)
+);
+
+bind mln_store_buffer mln_store_buffer_cover u_store_buffer_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .replay_hit(replay_hit)
+);
+
+bind mln_golden_file mln_golden_file_cover u_golden_file_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .scrub_wb_valid_q (scrub_wb_valid_q),
+    .scrub_wb_cancel_q(scrub_wb_cancel_q)
+);
+
+bind mln_scrubber mln_scrubber_cover u_scrubber_cover (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .golden_scrub_event_i(golden_scrub_event_i)
 );
 
 bind mln_fill_arbiter mln_fill_arbiter_cover u_fill_arbiter_cover (

@@ -8,36 +8,40 @@
 module mln_pair_ctrl_cover
   import mln_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input mln_pair_ctrl_t   regs_ctrl_i,
-    input mln_pair_status_t ctrl_regs_status_o,
-    input logic             cmp_ctrl_mismatch_i,
-    input logic             arb_ctrl_overdraw_i,
-    input mln_event_t       ctrl_fcu_event_o
+    input logic              clk_i,
+    input logic              rst_ni,
+    input mln_pair_ctrl_t    regs_ctrl_i,
+    input mln_pair_status_t  ctrl_regs_status_o,
+    input logic              cmp_ctrl_mismatch_i,
+    input logic              arb_ctrl_overdraw_i,
+    input mln_golden_error_t golden_ctrl_error_i,
+    input mln_event_t        ctrl_fcu_event_o
 );
 
-  mln_pair_state_e state;
-  mln_pair_state_e state_q;
-  logic            mismatch_q;
-  logic            overdraw_q;
-  logic            software_q;
-  logic            reset_q;
+  mln_pair_state_e                     state;
+  mln_pair_state_e                     state_q;
+  logic                                mismatch_q;
+  logic                                overdraw_q;
+  logic                                software_q;
+  logic                                reset_q;
+  logic            [RETRY_COUNT_W-1:0] retry_count_q;
 
   assign state = ctrl_regs_status_o.state;
 
   // Fence causes of the previous cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= PAIR_RESET;
-      mismatch_q <= 1'b0;
-      overdraw_q <= 1'b0;
-      software_q <= 1'b0;
+      state_q       <= PAIR_RESET;
+      mismatch_q    <= 1'b0;
+      overdraw_q    <= 1'b0;
+      software_q    <= 1'b0;
+      retry_count_q <= '0;
     end else begin
-      state_q    <= state;
-      mismatch_q <= cmp_ctrl_mismatch_i;
-      overdraw_q <= arb_ctrl_overdraw_i;
-      software_q <= regs_ctrl_i.reset_req;
+      state_q       <= state;
+      mismatch_q    <= cmp_ctrl_mismatch_i;
+      overdraw_q    <= arb_ctrl_overdraw_i;
+      software_q    <= regs_ctrl_i.reset_req;
+      retry_count_q <= ctrl_regs_status_o.retry_count;
     end
   end
 
@@ -174,6 +178,34 @@ module mln_pair_ctrl_cover
   c17_software_mismatch_overdraw :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     regs_ctrl_i.reset_req && cmp_ctrl_mismatch_i && arb_ctrl_overdraw_i);
+
+  // ==========================================================================
+  // C19 restore cut by a golden double error
+  // ==========================================================================
+
+  c19_restore_cut_by_double :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state == PAIR_RESTORE) && golden_ctrl_error_i.valid && golden_ctrl_error_i.uncorrectable
+        && !regs_ctrl_i.reset_req);
+
+  // ==========================================================================
+  // C20 retry limit reached
+  // ==========================================================================
+
+  c20_retry_limit_to_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_end && (state == PAIR_HELD)
+        && (ctrl_regs_status_o.retry_count == RETRY_COUNT_W'(RETRY_LIMIT)));
+
+  // ==========================================================================
+  // C21 retry count cleared by the window
+  // ==========================================================================
+
+  // Only a pair clear also empties the count, and it never falls in RUN
+  c21_retry_count_window_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PAIR_RUN) && (state == PAIR_RUN) && (retry_count_q != '0)
+        && (ctrl_regs_status_o.retry_count == '0));
   // verilog_format: on
 
 endmodule

@@ -29,6 +29,7 @@ dv/pair/mln_pair_binds.sv
 dv/cover/mln_icache_cover.sv
 dv/cover/mln_pair_cover.sv
 dv/cover/mln_pair_ctrl_cover.sv
+dv/cover/mln_store_buffer_cover.sv
 dv/cover/mln_cover_binds.sv
 dv/pair/mln_pair_tb_pkg.sv
 dv/pair/mln_pair_core_model.sv

@@ -29,6 +29,9 @@ dv/cover/mln_token_bucket_cover.sv
 dv/cover/mln_fcu_records_cover.sv
 dv/cover/mln_apb_regs_cover.sv
 dv/cover/mln_axi_master_cover.sv
+dv/cover/mln_store_buffer_cover.sv
+dv/cover/mln_golden_file_cover.sv
+dv/cover/mln_scrubber_cover.sv
 dv/cover/mln_cover_binds.sv
 dv/top/mln_tb_pkg.sv
 dv/top/mln_tb_core.sv
