@@ -23,8 +23,11 @@ Layout                                 ``make pnr`` does not exist yet. Routing 
                                        unchecked.
 Routed-netlist equivalence             not run, since there is no routed netlist
 Gate-level test from X                 the synthesized netlist has not been simulated
-Formal proof of the golden file and    the golden file and the scrubber are checked by
-the scrubber                           concurrent assertions in simulation only
+Formal proof of the golden file        the golden file is checked by concurrent assertions in
+                                       simulation only
+Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
+                                       not at 256 rows and 81 words. The scrubber uses its size
+                                       only in the compares for the last row and target.
 =====================================  ============================================================
 
 2  Failing Tests
@@ -81,9 +84,14 @@ Golden errors without the scrubber         In the rollback build a single-bit er
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Scrub sweep bound                          The bound's allowance of one cycle for each cache scrub event
-                                           holds because the cache refuses a scrub read only while one of
-                                           its findings is queued. This is a property of the cache, not a
-                                           rule at its scrub port.
+                                           holds because the cache refuses a forced read only with a scrub
+                                           event in the next cycle. The proof of the bound assumes this,
+                                           and the scrubber checker asserts it in simulation, but it is not
+                                           proved on the cache.
+Restore length in the controller proof     ``pair_ctrl.sby`` assumes that the golden file sends its final
+                                           word or a double error by cycle 84 of the restore level, as
+                                           section 6.6.1 gives. The controller checker asserts this in
+                                           simulation only.
 Synthesis variation                        Worst setup slack moves by more than 100 ps between runs of
                                            nearly the same RTL.
 Synthesis endpoint report                  The synthesis script reports at most 500 endpoints, so the

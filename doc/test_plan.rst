@@ -412,6 +412,29 @@ Run                     Checks                                                  
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
+``pair_ctrl.sby``       rollback build controller with its inputs free, but the     induction, 8   exists
+                        golden stream, which ends by cycle 84 of RESTORE: a
+                        mismatch drain ends in HELD exactly at the fourth mismatch
+                        with fewer than K commits in RUN between them (against a
+                        reference count), or with the golden state unusable or a
+                        replay slot fault, and every other drain end follows the
+                        transition table, a golden double error in RESTORE ends it
+                        in HELD, HELD and FENCED release and command nothing and
+                        are left only by a software pair reset, RESTORE lasts at
+                        most 85 cycles and ends in RUN or HELD unless a software
+                        pair reset cuts it
+``pair_held.sby``       rollback build pair with the outputs of the cache and the   induction, 12  exists
+                        golden file free: in HELD and FENCED no read request, no
+                        write, both cores in reset with closed ports, no restore
+                        word to the main core
+``scrubber.sby``        full build scrubber at 4 rows and 3 golden words: a sweep   induction, 8   exists
+                        ends within 4 x (N + 1) + 3 + 5 cycles plus its delay
+                        cycles (section 9.1) for any N from 1, any fetch traffic,
+                        clears, pauses and golden acknowledges, and the golden
+                        request rises exactly when the scan opens. The cache is
+                        assumed to refuse a forced read only with a scrub event in
+                        the next cycle, which the scrubber checker asserts.
+``scrubber_rows.sby``   the same in the scrubber build, with the bound 4 x (N + 1)  induction, 8   exists
 ``message.m``           replay, store release and ordering at message level         full search    exists
 ``pipeline.m``          compare, commit and store pipeline, cycle by cycle          full search    exists
 ======================  ==========================================================  =============  ======
@@ -517,4 +540,10 @@ C17   overdraw in RUN, in the drain of a mismatch and in the drain of a software
       reset, and a software pair reset, a mismatch and an overdraw in one cycle
 C18   bucket depth lowered to the spent count or below and raised back, and a take while
       the lowered depth leaves no token
+C19   a restore cut by a golden double error
+C20   a mismatch drain that ends in HELD with the retry count at its limit
+C21   a retry count cleared in RUN by the retry window
+C22   a device load answered from the replay slot
+C23   a golden scrub write-back cancelled by a commit to its word
+C24   a golden double error found by a sweep
 ====  ==================================================================================
