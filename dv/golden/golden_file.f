@@ -9,4 +9,6 @@ rtl/mln_golden_file.sv
 rtl/mln_golden_file_checker.sv
 dv/secded/mln_ecc_ref_pkg.sv
 dv/golden/mln_golden_file_binds.sv
+dv/cover/mln_golden_file_cover.sv
+dv/cover/mln_cover_binds.sv
 dv/golden/mln_golden_file_tb.sv
