@@ -29,8 +29,8 @@ module mln_pair_ctrl_props
   input logic                                rollback_q
 );
 
-  // Longest RESTORE: the final word comes 84 cycles after the level rises at
-  // the latest, and RUN or HELD follows it
+  // The final restore word comes 84 cycles after the level rises at the
+  // latest, and RUN or HELD follows it
   localparam int unsigned RESTORE_LAST_WORD = 84;
   localparam int unsigned STREAK_W          = 3;
 
