@@ -83,6 +83,8 @@ module mln_icache
   logic                    [ CACHE_SETS-1:0][     PLRU_W-1:0] plru_q;
   mln_icache_valid_upd_t                                      valid_upd_next;
   mln_icache_valid_upd_t                                      valid_upd_q;
+  mln_icache_valid_upd_t                                      scrub_upd_next;
+  mln_icache_valid_upd_t                                      scrub_upd_q;
   mln_icache_plru_upd_t                                       plru_upd_q;
 
   // Next-line probe
@@ -93,10 +95,9 @@ module mln_icache
   mln_icache_op_e                                             pipe_f1_op;
   logic                    [     ADDR_W-1:0]                  pipe_f1_addr;
   logic                    [TRACK_IDX_W-1:0]                  pipe_f1_idx;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f1_valid;
   logic                    [      SET_W-1:0]                  pipe_f2_set;
-  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid;
-  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid_next;
-  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_scrub_clear;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_fill_ways;
   logic                    [     PLRU_W-1:0]                  pipe_f2_plru_next;
   logic                                                       pipe_deliver;
   logic                                                       pipe_deliver_error;
@@ -377,22 +378,27 @@ module mln_icache
     end
   end
 
-  // The pipe update is registered and written one cycle after the F3
-  // decision, to keep the decode of 128 sets off the decision path. A way
-  // that a fill completes in the decision cycle is taken out of the clear.
+  // The pipe and scrub updates are registered and written one cycle after
+  // their F3 decisions, to keep the decode of 128 sets off the decision
+  // paths. A way that a fill completes in the decision cycle is taken out
+  // of the clear, as a set clear would otherwise drop the new line.
   always_comb begin
     valid_upd_next = pipe_valid_upd;
+    scrub_upd_next = scrub_valid_upd;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
       valid_upd_next.ways &= ~upd_ways(fill_valid_upd[s], pipe_valid_upd.set);
+      scrub_upd_next.ways &= ~upd_ways(fill_valid_upd[s], scrub_valid_upd.set);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_upd_q <= '0;
+      scrub_upd_q <= '0;
       plru_upd_q  <= '0;
     end else begin
       valid_upd_q <= valid_upd_next;
+      scrub_upd_q <= scrub_upd_next;
       plru_upd_q  <= pipe_plru_upd;
     end
   end
@@ -406,7 +412,7 @@ module mln_icache
     for (int unsigned i = 0; i < CACHE_SETS; i++) begin
       logic [CACHE_WAYS-1:0] clear_ways;
       logic [CACHE_WAYS-1:0] set_ways;
-      clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_valid_upd, SET_W'(i));
+      clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_upd_q, SET_W'(i));
       set_ways   = '0;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
         set_ways |= upd_ways(fill_valid_upd[s], SET_W'(i));
@@ -430,26 +436,34 @@ module mln_icache
   end
 
   // Set reads
-  // Every read takes the registered pipe update as written. The F2 read also
-  // takes the scrub and fill updates of this cycle, so F3 gets the set as it
-  // will be. Only registered set indices are compared. A pair clear is left
-  // out because it also kills the lookup.
+  // A set is read with both registered updates taken as written, since they
+  // reach the valid bits only at the end of the cycle. The lookup reads its
+  // valid bits in F1, so the F2 hit compare starts from flops, and the
+  // updates decided while it is in F2 and F3 are applied from their registers
+  // there. A row write never shares a cycle with an F1 read, so no fill
+  // completes in the F1 cycle. The pair clear itself kills the lookup.
+  logic [SET_W-1:0] pipe_f1_set;
+
+  assign pipe_f1_set = set_of(pipe_f1_addr);
+
   always_comb begin
-    logic [CACHE_WAYS-1:0] set_ways;
-    set_ways = '0;
+    pipe_f1_valid = valid_q[pipe_f1_set] & ~upd_ways(valid_upd_q, pipe_f1_set);
+    pipe_f1_valid &= ~upd_ways(scrub_upd_q, pipe_f1_set);
+  end
+
+  always_comb begin
+    pipe_f2_fill_ways = '0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      set_ways |= upd_ways(fill_valid_upd[s], pipe_f2_set);
+      pipe_f2_fill_ways |= upd_ways(fill_valid_upd[s], pipe_f2_set);
     end
-    pipe_f2_scrub_clear = upd_ways(scrub_valid_upd, pipe_f2_set);
-    pipe_f2_valid       = valid_q[pipe_f2_set] & ~upd_ways(valid_upd_q, pipe_f2_set);
-    pipe_f2_valid_next  = (pipe_f2_valid & ~pipe_f2_scrub_clear) | set_ways;
-    pipe_f2_plru_next   = plru_q[pipe_f2_set];
+    pipe_f2_plru_next = plru_q[pipe_f2_set];
     if (plru_upd_q.valid && plru_upd_q.set == pipe_f2_set) pipe_f2_plru_next = plru_upd_q.bits;
   end
 
-  // The scrub check reads the valid bits of its set in F2 and registers them
-  // as they will be in F3, with this cycle's updates and the pipe update that
-  // waits in F3. This keeps the 128-set mux off the path into the clear.
+  // The scrub check reads the valid bits of its set in F2 with the fills of
+  // this cycle, and takes out in F3 what the registered updates clear then.
+  // This keeps the 128-set mux and the F3 decisions off the path into the
+  // clear.
   logic [CACHE_WAYS-1:0] scrub_f2_valid_next;
   logic [CACHE_WAYS-1:0] scrub_f3_valid_q;
 
@@ -459,10 +473,9 @@ module mln_icache
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
       set_ways |= upd_ways(fill_valid_upd[s], scrub_f2_set);
     end
-    scrub_f2_valid_next = (valid_q[scrub_f2_set] & ~upd_ways(valid_upd_q, scrub_f2_set) &
-                           ~upd_ways(scrub_valid_upd, scrub_f2_set)) | set_ways;
+    scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_q, scrub_f2_set);
+    scrub_f2_valid_next = (scrub_f2_valid_next & ~upd_ways(scrub_upd_q, scrub_f2_set)) | set_ways;
     if (ctrl_icache_clear_i) scrub_f2_valid_next = '0;
-    scrub_f2_valid_next &= ~upd_ways(valid_upd_next, scrub_f2_set);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,7 +483,10 @@ module mln_icache
     else scrub_f3_valid_q <= scrub_f2_valid_next;
   end
 
-  assign scrub_f3_valid = scrub_f3_valid_q;
+  always_comb begin
+    scrub_f3_valid = scrub_f3_valid_q & ~upd_ways(valid_upd_q, scrub_f3_set);
+    scrub_f3_valid &= ~upd_ways(scrub_upd_q, scrub_f3_set);
+  end
 
   // ==========================================================================
   // Next-line probe
@@ -509,15 +525,15 @@ module mln_icache
       .f1_op_i          (pipe_f1_op),
       .f1_addr_i        (pipe_f1_addr),
       .f1_idx_i         (pipe_f1_idx),
+      .f1_valid_i       (pipe_f1_valid),
       .tag_rdata_i      (tag_rdata),
       .data_rdata_i     (data_rdata),
       .f2_set_o         (pipe_f2_set),
-      .f2_valid_i       (pipe_f2_valid),
-      .f2_valid_next_i  (pipe_f2_valid_next),
+      .f2_fill_ways_i   (pipe_f2_fill_ways),
       .f2_plru_next_i   (pipe_f2_plru_next),
-      .f2_scrub_clear_i (pipe_f2_scrub_clear),
       .f3_set_o         (pipe_f3_set),
       .last_valid_upd_i (valid_upd_q),
+      .last_scrub_upd_i (scrub_upd_q),
       .last_plru_upd_i  (plru_upd_q),
       .slot_i           (slot_status),
       .head_refetch_i   (replay_head_entry.refetch),

@@ -50,6 +50,7 @@ module mln_icache_checker
     input logic                    [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
     input logic                    [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                     valid_upd_q,
+    input mln_icache_valid_upd_t                                     scrub_upd_q,
     input mln_icache_plru_upd_t                                      plru_upd_q,
     input mln_scrub_req_t                                            scrub_icache_req_i,
     input logic                                                      icache_scrub_ack_o,
@@ -190,7 +191,11 @@ module mln_icache_checker
   logic [CACHE_WAYS-1:0] f3_valid_seen;
   logic [    PLRU_W-1:0] f3_plru_seen;
 
-  assign f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+  always_comb begin
+    f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+    f3_valid_seen &= ~upd_ways(scrub_upd_q, pipe_f3_set);
+  end
+
   assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
       plru_upd_q.bits : plru_q[pipe_f3_set];
 
@@ -237,7 +242,10 @@ module mln_icache_checker
     end
   end
 
-  assign parity_set_valid = valid_q[parity_set_q] & ~upd_ways(valid_upd_q, parity_set_q);
+  always_comb begin
+    parity_set_valid = valid_q[parity_set_q] & ~upd_ways(valid_upd_q, parity_set_q);
+    parity_set_valid &= ~upd_ways(scrub_upd_q, parity_set_q);
+  end
 
   a_parity_invalidates_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -280,7 +288,10 @@ module mln_icache_checker
       end
     end
 
-    assign line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+    always_comb begin
+      line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+      line_set_valid &= ~upd_ways(scrub_upd_q, line_set_q);
+    end
 
     a_line_valid_after_fill :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -415,6 +426,7 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .valid_q                 (valid_q),
     .plru_q                  (plru_q),
     .valid_upd_q             (valid_upd_q),
+    .scrub_upd_q             (scrub_upd_q),
     .plru_upd_q              (plru_upd_q),
     .scrub_icache_req_i      (scrub_icache_req_i),
     .icache_scrub_ack_o      (icache_scrub_ack_o),

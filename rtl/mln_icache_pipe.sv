@@ -16,17 +16,17 @@ module mln_icache_pipe
     input mln_icache_op_e                   f1_op_i,
     input logic           [     ADDR_W-1:0] f1_addr_i,
     input logic           [TRACK_IDX_W-1:0] f1_idx_i,
+    input logic           [ CACHE_WAYS-1:0] f1_valid_i,
 
     // Arrays
     input  logic                  [CACHE_WAYS-1:0][TAG_ENTRY_W-1:0] tag_rdata_i,
     input  logic                  [CACHE_WAYS-1:0][   ROW_BITS-1:0] data_rdata_i,
     output logic                  [     SET_W-1:0]                  f2_set_o,
-    input  logic                  [CACHE_WAYS-1:0]                  f2_valid_i,
-    input  logic                  [CACHE_WAYS-1:0]                  f2_valid_next_i,
+    input  logic                  [CACHE_WAYS-1:0]                  f2_fill_ways_i,
     input  logic                  [    PLRU_W-1:0]                  f2_plru_next_i,
-    input  logic                  [CACHE_WAYS-1:0]                  f2_scrub_clear_i,
     output logic                  [     SET_W-1:0]                  f3_set_o,
     input  mln_icache_valid_upd_t                                   last_valid_upd_i,
+    input  mln_icache_valid_upd_t                                   last_scrub_upd_i,
     input  mln_icache_plru_upd_t                                    last_plru_upd_i,
 
     // Fill slots and oldest fetch
@@ -77,6 +77,7 @@ module mln_icache_pipe
   mln_icache_op_e                   f2_op_q;
   logic           [     ADDR_W-1:0] f2_addr_q;
   logic           [TRACK_IDX_W-1:0] f2_idx_q;
+  logic           [ CACHE_WAYS-1:0] f2_valid_q;
   logic           [      SET_W-1:0] f3_set;
   logic                             probe_drop;
 
@@ -90,11 +91,13 @@ module mln_icache_pipe
   // An enable from the F1 operation would bring the kill to 42 flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_addr_q <= '0;
-      f2_idx_q  <= '0;
+      f2_addr_q  <= '0;
+      f2_idx_q   <= '0;
+      f2_valid_q <= '0;
     end else begin
-      f2_addr_q <= f1_addr_i;
-      f2_idx_q  <= f1_idx_i;
+      f2_addr_q  <= f1_addr_i;
+      f2_idx_q   <= f1_idx_i;
+      f2_valid_q <= f1_valid_i;
     end
   end
 
@@ -109,15 +112,23 @@ module mln_icache_pipe
 
   assign f2_word_sel = f2_addr_q[WORD_OFFSET+:WORD_SEL_W];
 
-  // A probe that finds bad parity in F3 drops its set in this cycle, but the
-  // registered valid update lands one cycle later. A lookup of the same set
-  // in F2 is masked here, so it neither hits a way being dropped nor reports
-  // the same fault again.
+  // Valid bits of the set
+  // The updates decided while the lookup was in F1 wait in their registers
+  // and are taken out here, so no way being invalidated can hit. A probe
+  // that finds bad parity in F3 drops its set in this cycle, and a lookup
+  // of the same set in F2 is masked too, so it neither hits a way being
+  // dropped nor reports the same fault again.
   logic                  f2_probe_drop;
+  logic [CACHE_WAYS-1:0] f2_valid_kept;
   logic [CACHE_WAYS-1:0] f2_valid;
 
+  always_comb begin
+    f2_valid_kept = f2_valid_q & ~upd_ways(last_valid_upd_i, f2_set_o);
+    f2_valid_kept &= ~upd_ways(last_scrub_upd_i, f2_set_o);
+  end
+
   assign f2_probe_drop = probe_drop && (f3_set == f2_set_o);
-  assign f2_valid      = f2_valid_i & ~{CACHE_WAYS{f2_probe_drop}};
+  assign f2_valid      = f2_valid_kept & ~{CACHE_WAYS{f2_probe_drop}};
 
   for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_compare
     logic tag_parity;
@@ -156,7 +167,6 @@ module mln_icache_pipe
   logic                             f3_hit_q;
   logic           [      WAY_W-1:0] f3_way_q;
   logic           [ CACHE_WAYS-1:0] f3_parity_q;
-  logic           [ CACHE_WAYS-1:0] f3_scrub_clear_q;
   logic           [ CACHE_WAYS-1:0] f3_valid_q;
   logic           [     PLRU_W-1:0] f3_plru_q;
   logic           [     LINE_W-1:0] f3_next_line_q;
@@ -168,29 +178,27 @@ module mln_icache_pipe
     else f3_op_q <= f2_op_q;
   end
 
-  // Valid and PLRU bits of the set are read in F2, so F3 never indexes the
-  // arrays. The next line is formed here to keep its carries out of F3.
+  // Valid and PLRU bits of the set are read before F3, so F3 never indexes
+  // the arrays. The next line is formed here to keep its carries out of F3.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f3_addr_q        <= '0;
-      f3_idx_q         <= '0;
-      f3_hit_q         <= 1'b0;
-      f3_way_q         <= '0;
-      f3_parity_q      <= '0;
-      f3_scrub_clear_q <= '0;
-      f3_valid_q       <= '0;
-      f3_plru_q        <= '0;
-      f3_next_line_q   <= '0;
+      f3_addr_q      <= '0;
+      f3_idx_q       <= '0;
+      f3_hit_q       <= 1'b0;
+      f3_way_q       <= '0;
+      f3_parity_q    <= '0;
+      f3_valid_q     <= '0;
+      f3_plru_q      <= '0;
+      f3_next_line_q <= '0;
     end else if (f2_op_q != OP_NONE) begin
-      f3_addr_q        <= f2_addr_q;
-      f3_idx_q         <= f2_idx_q;
-      f3_hit_q         <= |f2_match;
-      f3_way_q         <= f2_way;
-      f3_parity_q      <= f2_parity;
-      f3_scrub_clear_q <= f2_scrub_clear_i;
-      f3_valid_q       <= f2_valid_next_i;
-      f3_plru_q        <= f2_plru_next_i;
-      f3_next_line_q   <= line_next(f2_addr_q[ADDR_W-1:LINE_OFFSET_W]);
+      f3_addr_q      <= f2_addr_q;
+      f3_idx_q       <= f2_idx_q;
+      f3_hit_q       <= |f2_match;
+      f3_way_q       <= f2_way;
+      f3_parity_q    <= f2_parity;
+      f3_valid_q     <= f2_valid_kept | f2_fill_ways_i;
+      f3_plru_q      <= f2_plru_next_i;
+      f3_next_line_q <= line_next(f2_addr_q[ADDR_W-1:LINE_OFFSET_W]);
     end
   end
 
@@ -252,8 +260,11 @@ module mln_icache_pipe
   // A way that the scrubber invalidated while the lookup was in F2 is
   // dropped from the hit and the parity flags. The scrubber reports its
   // fault, and the lookup misses as if the way had been invalid.
-  assign f3_hit         = f3_hit_q && !f3_scrub_clear_q[f3_way_q];
-  assign f3_parity      = f3_parity_q & ~f3_scrub_clear_q;
+  logic [CACHE_WAYS-1:0] f3_scrub_clear;
+
+  assign f3_scrub_clear = upd_ways(last_scrub_upd_i, f3_set);
+  assign f3_hit         = f3_hit_q && !f3_scrub_clear[f3_way_q];
+  assign f3_parity      = f3_parity_q & ~f3_scrub_clear;
   assign parity_error   = |f3_parity;
   assign probe_drop     = (f3_op_q == OP_PROBE) && parity_error;
   assign data_error     = f3_hit && (f3_single || f3_double);
@@ -271,7 +282,7 @@ module mln_icache_pipe
   logic [    PLRU_W-1:0] f3_plru;
 
   always_comb begin
-    f3_valid = f3_valid_q & ~upd_ways(last_valid_upd_i, f3_set);
+    f3_valid = f3_valid_q & ~upd_ways(last_valid_upd_i, f3_set) & ~f3_scrub_clear;
     f3_plru  = f3_plru_q;
     if (last_plru_upd_i.valid && last_plru_upd_i.set == f3_set) f3_plru = last_plru_upd_i.bits;
   end

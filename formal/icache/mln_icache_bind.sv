@@ -25,6 +25,7 @@ module mln_icache_bind;
       .valid_q            (valid_q),
       .plru_q             (plru_q),
       .valid_upd_q        (valid_upd_q),
+      .scrub_upd_q        (scrub_upd_q),
       .plru_upd_q         (plru_upd_q),
       .fill_valid_upd     (fill_valid_upd),
       .scrub_overflow     (scrub_overflow)

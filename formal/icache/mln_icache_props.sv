@@ -26,6 +26,7 @@ module mln_icache_props
     input logic                  [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
     input logic                  [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                   valid_upd_q,
+    input mln_icache_valid_upd_t                                   scrub_upd_q,
     input mln_icache_plru_upd_t                                    plru_upd_q,
     input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd,
     input logic                                                    scrub_overflow
@@ -68,7 +69,11 @@ module mln_icache_props
   logic [CACHE_WAYS-1:0] f3_valid_seen;
   logic [    PLRU_W-1:0] f3_plru_seen;
 
-  assign f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+  always_comb begin
+    f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+    f3_valid_seen &= ~upd_ways(scrub_upd_q, pipe_f3_set);
+  end
+
   assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
       plru_upd_q.bits : plru_q[pipe_f3_set];
 
@@ -95,7 +100,10 @@ module mln_icache_props
       end
     end
 
-    assign line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+    always_comb begin
+      line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+      line_set_valid &= ~upd_ways(scrub_upd_q, line_set_q);
+    end
 
     a_line_valid_after_fill :
     assert property (@(posedge clk_i)
