@@ -172,8 +172,6 @@ module mln_icache
   // Scrub check
   logic                    [      SET_W-1:0]                  scrub_f2_set;
   logic                    [      SET_W-1:0]                  scrub_f3_set;
-  logic                    [ CACHE_WAYS-1:0]                  scrub_f2_touch;
-  logic                    [ CACHE_WAYS-1:0]                  scrub_f3_touch;
   logic                    [ CACHE_WAYS-1:0]                  scrub_f3_valid;
   logic                                                       scrub_ready;
   mln_icache_valid_upd_t                                      scrub_valid_upd;
@@ -676,35 +674,16 @@ module mln_icache
   // Scrub check
   // ==========================================================================
 
-  // Ways written, or whose valid bit changes, in the sets the scrub check holds
-  always_comb begin
-    scrub_f2_touch = upd_ways(pipe_valid_upd, scrub_f2_set) |
-        upd_ways(scrub_valid_upd, scrub_f2_set);
-    scrub_f3_touch = '0;
-    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      if (slot_write_go[s]) begin
-        if (slot_row_write[s].row[ROW_IDX_W-1:1] == scrub_f2_set) begin
-          scrub_f2_touch[slot_row_write[s].way] = 1'b1;
-        end
-        if (slot_row_write[s].row[ROW_IDX_W-1:1] == scrub_f3_set) begin
-          scrub_f3_touch[slot_row_write[s].way] = 1'b1;
-        end
-      end
-    end
-  end
-
   mln_icache_scrub u_scrub (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .go_i           (scrub_go),
       .row_i          (array_row),
-      .held_read_i    (scrub_held_q),
+      .hold_i         (scrub_hold),
       .tag_rdata_i    (tag_rdata),
       .data_rdata_i   (data_rdata),
       .f2_set_o       (scrub_f2_set),
       .f3_set_o       (scrub_f3_set),
-      .f2_touch_i     (scrub_f2_touch),
-      .f3_touch_i     (scrub_f3_touch),
       .f3_line_valid_i(scrub_f3_valid),
       .slot_i         (slot_status),
       .ready_o        (scrub_ready),

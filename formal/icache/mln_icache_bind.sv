@@ -28,7 +28,15 @@ module mln_icache_bind;
       .scrub_upd_q        (scrub_upd_q),
       .plru_upd_q         (plru_upd_q),
       .fill_valid_upd     (fill_valid_upd),
-      .scrub_overflow     (scrub_overflow)
+      .scrub_overflow     (scrub_overflow),
+      .scrub_held_q       (scrub_held_q),
+      .scrub_ready_q      (u_scrub.ready_q),
+      .scrub_count_q      (u_scrub.count_q),
+      .scrub_queued_q     (u_scrub.queued_q),
+      .scrub_full_q       (u_scrub.full_q),
+      .scrub_f2_valid_q   (u_scrub.f2_valid_q),
+      .scrub_f3_valid_q   (u_scrub.f3_valid_q),
+      .scrub_f4_valid_q   (u_scrub.f4_valid_q)
   );
 
 endmodule

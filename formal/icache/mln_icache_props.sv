@@ -29,7 +29,15 @@ module mln_icache_props
     input mln_icache_valid_upd_t                                   scrub_upd_q,
     input mln_icache_plru_upd_t                                    plru_upd_q,
     input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd,
-    input logic                                                    scrub_overflow
+    input logic                                                    scrub_overflow,
+    input logic                                                    scrub_held_q,
+    input logic                                                    scrub_ready_q,
+    input logic                  [ FIND_CNT_W-1:0]                 scrub_count_q,
+    input logic                                                    scrub_queued_q,
+    input logic                                                    scrub_full_q,
+    input logic                                                    scrub_f2_valid_q,
+    input logic                                                    scrub_f3_valid_q,
+    input logic                                                    scrub_f4_valid_q
 );
 
   logic                   kill;
@@ -134,6 +142,23 @@ module mln_icache_props
   a_wait_holds_oldest :
   assert property (@(posedge clk_i)
     !rst_ni || replay_wait == WAIT_NONE || (replay_issued == '0 && replay_count != '0));
+
+  // Scrub findings: the queue flags follow the count, and a read is taken
+  // only with room for it and every read ahead of it
+  a_scrub_queue_flags :
+  assert property (@(posedge clk_i)
+    !rst_ni || (scrub_count_q <= FIND_CNT_W'(FIND_DEPTH) && scrub_queued_q == (scrub_count_q != '0)
+        && scrub_full_q == (scrub_count_q == FIND_CNT_W'(FIND_DEPTH))));
+
+  logic [FIND_CNT_W:0] scrub_claimed;
+
+  assign scrub_claimed = (FIND_CNT_W + 1)'(scrub_count_q) + (FIND_CNT_W + 1)'(scrub_f2_valid_q) +
+      (FIND_CNT_W + 1)'(scrub_f3_valid_q) + (FIND_CNT_W + 1)'(scrub_f4_valid_q) +
+      (FIND_CNT_W + 1)'(scrub_held_q);
+
+  a_scrub_read_room :
+  assert property (@(posedge clk_i)
+    !rst_ni || !scrub_ready_q || scrub_claimed < (FIND_CNT_W + 1)'(FIND_DEPTH));
 
   a_forward_while_waiting :
   assert property (@(posedge clk_i) !(rst_ni && fwd_valid && replay_wait != WAIT_SLOT));
