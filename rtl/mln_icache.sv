@@ -59,6 +59,7 @@ module mln_icache
   logic                                                       fetch_open;
   logic                                                       pipe_busy;
   logic                                                       write_go;
+  logic                    [ FILL_SLOTS-1:0]                  slot_write_pick;
   logic                    [ FILL_SLOTS-1:0]                  slot_write_go;
   logic                                                       probe_go;
   logic                                                       replay_go;
@@ -89,6 +90,8 @@ module mln_icache
 
   // Next-line probe
   logic                                                       probe_valid_q;
+  logic                                                       probe_valid_next;
+  logic                                                       probe_pick_q;
   logic                    [     LINE_W-1:0]                  probe_line_q;
 
   // Pipeline
@@ -138,6 +141,7 @@ module mln_icache
   logic                    [TRACK_IDX_W-1:0]                  replay_tail_idx;
   logic                                                       replay_accept_ok;
   logic                                                       replay_issue_valid;
+  logic                                                       replay_issue_pick;
   logic                    [TRACK_IDX_W-1:0]                  replay_issue_idx;
   logic                    [     ADDR_W-1:0]                  replay_issue_addr;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,6 +169,8 @@ module mln_icache
   logic                    [ FILL_SLOTS-1:0]                  slot_half;
   logic                    [ FILL_SLOTS-1:0][ BEAT_CNT_W-1:0] slot_beat_count;
   mln_icache_row_write_t   [ FILL_SLOTS-1:0]                  slot_row_write;
+  mln_icache_write_copy_t  [ FILL_SLOTS-1:0]                  slot_write_copy;
+  logic                    [ FILL_SLOTS-1:0]                  slot_data_pick;
   logic                    [ FILL_SLOTS-1:0]                  slot_error_first;
   logic                    [ FILL_SLOTS-1:0]                  slot_busy;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
@@ -254,17 +260,27 @@ module mln_icache
   assign fetch_read     = fetch_room && !ctrl_icache_block_i && core_icache_req_i.valid;
 
   // Slots filling the same way in different sets share its macros, so the row
-  // that has waited goes first, else slot 0.
+  // that has waited goes first, else slot 0. The pick comes from flops, and
+  // the schedule only decides whether it goes. The write data is picked the
+  // same way from the slots' copies of their row state.
   always_comb begin
-    slot_write_go = '0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      slot_write_go[s] = write_go && slot_row_write[s].valid;
+      slot_write_pick[s] = slot_row_write[s].valid;
+      slot_data_pick[s]  = slot_write_copy[s].valid;
     end
-    if (slot_write_go[0] && slot_write_go[1] && slot_row_write[0].way == slot_row_write[1].way) begin
-      if (slot_row_write[1].waited && !slot_row_write[0].waited) slot_write_go[0] = 1'b0;
-      else slot_write_go[1] = 1'b0;
+    if (slot_write_pick[0] && slot_write_pick[1] &&
+        slot_row_write[0].way == slot_row_write[1].way) begin
+      if (slot_row_write[1].waited && !slot_row_write[0].waited) slot_write_pick[0] = 1'b0;
+      else slot_write_pick[1] = 1'b0;
+    end
+    if (slot_data_pick[0] && slot_data_pick[1] &&
+        slot_write_copy[0].way == slot_write_copy[1].way) begin
+      if (slot_write_copy[1].waited && !slot_write_copy[0].waited) slot_data_pick[0] = 1'b0;
+      else slot_data_pick[1] = 1'b0;
     end
   end
+
+  assign slot_write_go = slot_write_pick & {FILL_SLOTS{write_go}};
 
   always_comb begin
     pipe_f1_op = OP_NONE;
@@ -272,14 +288,20 @@ module mln_icache
     else if (probe_go) pipe_f1_op = OP_PROBE;
   end
 
+  // The F1 address is chosen from flops alone. A waiting probe or replay is
+  // the only lookup that the arrays can take in its cycle, since no new
+  // fetch is accepted while either waits, and without a lookup the address
+  // is not used. This keeps the array schedule off the address path. The
+  // select comes from copies of the probe and replay flags, so the wide mux
+  // does not load the flags that drive the schedule.
   always_comb begin
     pipe_f1_addr = core_icache_req_i.addr;
     pipe_f1_idx  = replay_tail_idx;
-    if (replay_read) begin
+    if (probe_pick_q) begin
+      pipe_f1_addr = {probe_line_q, {LINE_OFFSET_W{1'b0}}};
+    end else if (replay_issue_pick) begin
       pipe_f1_addr = replay_issue_addr;
       pipe_f1_idx  = replay_issue_idx;
-    end else if (probe_read) begin
-      pipe_f1_addr = {probe_line_q, {LINE_OFFSET_W{1'b0}}};
     end
   end
 
@@ -305,20 +327,22 @@ module mln_icache
     logic [  ROW_IDX_W-1:0] data_addr;
     logic [      SET_W-1:0] tag_addr;
 
+    logic [ FILL_SLOTS-1:0] slot_picks;
     logic [ FILL_SLOTS-1:0] slot_writes;
 
-    // At most one slot writes a way. The address picks the writer from the
-    // highest slot and the data from the lowest, so the two selects differ
-    // and the wide data mux stays off the macro address path.
+    // At most one slot is picked for a way. The address takes the writer
+    // from the highest slot and the data from the lowest slot picked by the
+    // copies, so the wide data mux stays off the macro address path.
     always_comb begin
       row_write_go = 1'b0;
       tag_write_go = 1'b0;
       write_row    = slot_row_write[0].row;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        slot_writes[s] = slot_write_go[s] && slot_row_write[s].way == WAY_W'(WAY);
+        slot_picks[s]  = slot_write_pick[s] && slot_row_write[s].way == WAY_W'(WAY);
+        slot_writes[s] = slot_picks[s] && write_go;
         row_write_go |= slot_writes[s];
         tag_write_go |= slot_writes[s] && slot_row_write[s].tag_write;
-        if (slot_writes[s]) write_row = slot_row_write[s].row;
+        if (slot_picks[s]) write_row = slot_row_write[s].row;
       end
     end
 
@@ -326,7 +350,7 @@ module mln_icache
       write_tag_entry = slot_row_write[FILL_SLOTS-1].tag_entry;
       write_data      = slot_row_write[FILL_SLOTS-1].data;
       for (int s = FILL_SLOTS - 2; s >= 0; s--) begin
-        if (slot_writes[s]) begin
+        if (slot_data_pick[s] && slot_write_copy[s].way == WAY_W'(WAY)) begin
           write_tag_entry = slot_row_write[s].tag_entry;
           write_data      = slot_row_write[s].data;
         end
@@ -438,15 +462,21 @@ module mln_icache
   // reach the valid bits only at the end of the cycle. The lookup reads its
   // valid bits in F1, so the F2 hit compare starts from flops, and the
   // updates decided while it is in F2 and F3 are applied from their registers
-  // there. A row write never shares a cycle with an F1 read, so no fill
-  // completes in the F1 cycle. The pair clear itself kills the lookup.
-  logic [SET_W-1:0] pipe_f1_set;
-
-  assign pipe_f1_set = set_of(pipe_f1_addr);
+  // there. The core's address comes late, so the set of a waiting probe or
+  // replay is read apart and the result is chosen last. A row write never
+  // shares a cycle with an F1 read, so no fill completes in the F1 cycle. The
+  // pair clear itself kills the lookup.
+  logic [1:0][     SET_W-1:0] f1_sets;
+  logic [1:0][CACHE_WAYS-1:0] f1_reads;
 
   always_comb begin
-    pipe_f1_valid = valid_q[pipe_f1_set] & ~upd_ways(valid_upd_q, pipe_f1_set);
-    pipe_f1_valid &= ~upd_ways(scrub_upd_q, pipe_f1_set);
+    f1_sets[0] = set_of(core_icache_req_i.addr);
+    f1_sets[1] = probe_valid_q ? line_set(probe_line_q) : set_of(replay_issue_addr);
+    for (int unsigned k = 0; k < 2; k++) begin
+      f1_reads[k] = valid_q[f1_sets[k]] & ~upd_ways(valid_upd_q, f1_sets[k]);
+      f1_reads[k] &= ~upd_ways(scrub_upd_q, f1_sets[k]);
+    end
+    pipe_f1_valid = (probe_pick_q || replay_issue_pick) ? f1_reads[1] : f1_reads[0];
   end
 
   always_comb begin
@@ -497,11 +527,22 @@ module mln_icache
 
   assign probe_start = pipe_probe && arb_icache_proven_i;
 
+  always_comb begin
+    probe_valid_next = probe_valid_q;
+    if (kill) probe_valid_next = 1'b0;
+    else if (probe_start) probe_valid_next = 1'b1;
+    else if (probe_go) probe_valid_next = 1'b0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) probe_valid_q <= 1'b0;
-    else if (kill) probe_valid_q <= 1'b0;
-    else if (probe_start) probe_valid_q <= 1'b1;
-    else if (probe_go) probe_valid_q <= 1'b0;
+    else probe_valid_q <= probe_valid_next;
+  end
+
+  // The copy has no reset, so synthesis keeps it apart from the flag. It
+  // loads the flag's reset value in reset.
+  always_ff @(posedge clk_i) begin
+    probe_pick_q <= probe_valid_next;
   end
 
   // The probe request leaves out the kill, which clears the valid bit above
@@ -588,6 +629,7 @@ module mln_icache
       .tail_idx_o       (replay_tail_idx),
       .accept_ok_o      (replay_accept_ok),
       .issue_valid_o    (replay_issue_valid),
+      .issue_pick_o     (replay_issue_pick),
       .issue_idx_o      (replay_issue_idx),
       .issue_addr_o     (replay_issue_addr),
       .issue_i          (replay_go),
@@ -659,6 +701,7 @@ module mln_icache
         .rd_req_o     (icache_arb_rd_req_o[s]),
         .status_o     (slot_status[s]),
         .row_write_o  (slot_row_write[s]),
+        .write_copy_o (slot_write_copy[s]),
         .error_first_o(slot_error_first[s]),
         .busy_o       (slot_busy[s])
     );

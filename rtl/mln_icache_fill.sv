@@ -19,6 +19,7 @@ module mln_icache_fill
     output mln_rd_req_t             rd_req_o,
     output mln_icache_slot_status_t status_o,
     output mln_icache_row_write_t   row_write_o,
+    output mln_icache_write_copy_t  write_copy_o,
     output logic                    error_first_o,
     output logic                    busy_o
 );
@@ -179,6 +180,22 @@ module mln_icache_fill
     else row_waited_q <= |(row_pending_q & row_pending_next);
   end
 
+  // Copies for the write data
+  // The wide data muxes of the slot and of the ways are selected by copies
+  // of the row state, so the flops that schedule the write and address the
+  // macros keep a small load. The copies have no reset, so synthesis keeps
+  // them apart. They load like the flops they copy, the row state also in
+  // reset, and the way differs only while the slot is idle.
+  logic                   data_row_q;
+  mln_icache_write_copy_t write_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    data_row_q          <= !row_pending_next[0];
+    write_copy_q.valid  <= |row_pending_next;
+    write_copy_q.waited <= |(row_pending_q & row_pending_next);
+    if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
+  end
+
   mln_tag_parity u_tag_parity (
       .tag_i   (line_tag(line_q)),
       .parity_o(tag_parity)
@@ -215,8 +232,10 @@ module mln_icache_fill
     row_write_o.tag_write = !write_sel;
     row_write_o.last      = write_sel;
     row_write_o.tag_entry = {tag_parity, line_tag(line_q)};
-    row_write_o.data      = {second_code_q[write_sel], first_code_q[write_sel]};
+    row_write_o.data      = {second_code_q[data_row_q], first_code_q[data_row_q]};
   end
+
+  assign write_copy_o = write_copy_q;
 
   assign busy_o = (state_q == SLOT_FILL);
 

@@ -109,6 +109,13 @@ package mln_icache_pkg;
     logic [ROW_BITS-1:0]    data;
   } mln_icache_row_write_t;
 
+  // Copy of the row write state that selects the write data
+  typedef struct packed {
+    logic             valid;
+    logic             waited;
+    logic [WAY_W-1:0] way;
+  } mln_icache_write_copy_t;
+
   // Scrubber finding whose events are still to be raised
   typedef struct packed {
     logic                                   tag;

@@ -18,6 +18,7 @@ module mln_icache_replay
 
     // Replay issue
     output logic                   issue_valid_o,
+    output logic                   issue_pick_o,
     output logic [TRACK_IDX_W-1:0] issue_idx_o,
     output logic [     ADDR_W-1:0] issue_addr_o,
     input  logic                   issue_i,
@@ -204,6 +205,22 @@ module mln_icache_replay
       wait_q  <= wait_next;
     end
   end
+
+  // Issue flag for the F1 address select, from copies of the pointers and
+  // the wait state, so the wide mux does not load the flops that drive the
+  // array schedule. The copies have no reset, so synthesis keeps them apart,
+  // and they load the reset state in reset.
+  logic [TRACK_PTR_W-1:0] issue_copy_q;
+  logic [TRACK_PTR_W-1:0] tail_copy_q;
+  logic                   wait_none_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    issue_copy_q     <= issue_next;
+    tail_copy_q      <= tail_next;
+    wait_none_copy_q <= wait_next == WAIT_NONE;
+  end
+
+  assign issue_pick_o = wait_none_copy_q && (issue_copy_q != tail_copy_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
