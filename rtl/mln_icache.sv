@@ -545,10 +545,13 @@ module mln_icache
     probe_pick_q <= probe_valid_next;
   end
 
-  // The probe request leaves out the kill, which clears the valid bit above
+  // The line loads in every cycle without a waiting probe. A probe is
+  // decided only by a fetch that misses in F3, which squashes every younger
+  // fetch, and no fetch enters the pipeline while the probe waits, so the
+  // waiting line is never replaced.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) probe_line_q <= '0;
-    else if (pipe_probe) probe_line_q <= pipe_probe_line;
+    else if (!probe_valid_q) probe_line_q <= pipe_probe_line;
   end
 
   // ==========================================================================
@@ -739,26 +742,43 @@ module mln_icache
   // Responses, events and tokens
   // ==========================================================================
 
+  // The word loads in every cycle, from F3 while it holds a fetch and from
+  // the forwarded beat otherwise, since a fetch is forwarded only while none
+  // is in flight. Whether the word is delivered good is registered apart
+  // and gates the word at the port, so the SECDED decision drives one flop.
+  logic rsp_good_next;
+  logic rsp_good_q;
+
   always_comb begin
-    rsp_next = '0;
+    rsp_next      = '0;
+    rsp_next.data = pipe_f3_fetch ? pipe_deliver_data : fwd_data;
+    rsp_good_next = 1'b0;
     if (pipe_deliver) begin
       rsp_next.valid = 1'b1;
       rsp_next.error = pipe_deliver_error;
-      rsp_next.data  = pipe_deliver_error ? '0 : pipe_deliver_data;
+      rsp_good_next  = !pipe_deliver_error;
     end else if (fwd_valid) begin
       rsp_next.valid = 1'b1;
       rsp_next.error = fwd_error;
-      rsp_next.data  = fwd_error ? '0 : fwd_data;
+      rsp_good_next  = !fwd_error;
     end
     if (kill) rsp_next.valid = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rsp_q <= '0;
-    else rsp_q <= rsp_next;
+    if (!rst_ni) begin
+      rsp_q      <= '0;
+      rsp_good_q <= 1'b0;
+    end else begin
+      rsp_q      <= rsp_next;
+      rsp_good_q <= rsp_good_next;
+    end
   end
 
-  assign icache_core_rsp_o = rsp_q;
+  always_comb begin
+    icache_core_rsp_o      = rsp_q;
+    icache_core_rsp_o.data = rsp_q.data & {XLEN{rsp_good_q}};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

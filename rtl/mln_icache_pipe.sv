@@ -169,7 +169,9 @@ module mln_icache_pipe
   logic           [ CACHE_WAYS-1:0] f3_parity_q;
   logic           [ CACHE_WAYS-1:0] f3_valid_q;
   logic           [     PLRU_W-1:0] f3_plru_q;
-  logic           [     LINE_W-1:0] f3_next_line_q;
+  logic           [ LINE_LOW_W-1:0] f3_next_low_q;
+  logic           [LINE_HIGH_W-1:0] f3_next_high_q;
+  logic                             f3_low_carry_q;
   logic           [ ECC_CODE_W-1:0] f3_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,7 +181,13 @@ module mln_icache_pipe
   end
 
   // Valid and PLRU bits of the set are read before F3, so F3 never indexes
-  // the arrays. The next line is formed here to keep its carries out of F3.
+  // the arrays. The two halves of the next line are formed here, each with
+  // its own carry chain, and F3 only selects the high half.
+  // The stage loads in every cycle and is read only with a lookup in F3.
+  logic [LINE_W-1:0] f2_line;
+
+  assign f2_line = f2_addr_q[ADDR_W-1:LINE_OFFSET_W];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f3_addr_q      <= '0;
@@ -189,8 +197,10 @@ module mln_icache_pipe
       f3_parity_q    <= '0;
       f3_valid_q     <= '0;
       f3_plru_q      <= '0;
-      f3_next_line_q <= '0;
-    end else if (f2_op_q != OP_NONE) begin
+      f3_next_low_q  <= '0;
+      f3_next_high_q <= '0;
+      f3_low_carry_q <= 1'b0;
+    end else begin
       f3_addr_q      <= f2_addr_q;
       f3_idx_q       <= f2_idx_q;
       f3_hit_q       <= |f2_match;
@@ -198,28 +208,32 @@ module mln_icache_pipe
       f3_parity_q    <= f2_parity;
       f3_valid_q     <= f2_valid_kept | f2_fill_ways_i;
       f3_plru_q      <= f2_plru_next_i;
-      f3_next_line_q <= line_next(f2_addr_q[ADDR_W-1:LINE_OFFSET_W]);
+      f3_next_low_q  <= f2_line[LINE_LOW_W-1:0] + 1'b1;
+      f3_next_high_q <= f2_line[LINE_W-1:LINE_LOW_W] + 1'b1;
+      f3_low_carry_q <= &f2_line[LINE_LOW_W-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (f2_op_q == OP_FETCH) f3_code_q <= f2_code;
+    f3_code_q <= f2_code;
   end
 
-  // The cache never corrects in place, so the corrected word is not used
+  // The cache never corrects in place, so the corrected word is not used.
+  // Any nonzero syndrome is an error, which keeps the column compares of the
+  // double flag off the decision.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [       XLEN-1:0] f3_data_unused;
+  logic                   f3_double_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ECC_CHECK_W-1:0] f3_syndrome;
   logic                   f3_single;
-  logic                   f3_double;
 
   mln_secded_dec u_secded_dec (
       .code_i        (f3_code_q),
       .data_o        (f3_data_unused),
       .syndrome_o    (f3_syndrome),
       .single_error_o(f3_single),
-      .double_error_o(f3_double)
+      .double_error_o(f3_double_unused)
   );
 
   // Lookup result
@@ -267,7 +281,7 @@ module mln_icache_pipe
   assign f3_parity      = f3_parity_q & ~f3_scrub_clear;
   assign parity_error   = |f3_parity;
   assign probe_drop     = (f3_op_q == OP_PROBE) && parity_error;
-  assign data_error     = f3_hit && (f3_single || f3_double);
+  assign data_error     = f3_hit && (f3_syndrome != '0);
   assign device         = line_in_device(f3_line, device_base_i, device_mask_i);
   assign any_idle       = |slot_idle;
   assign both_idle      = &slot_idle;
@@ -442,7 +456,10 @@ module mln_icache_pipe
     else alloc_o.cls = RD_CLASS_DEMAND;
   end
 
-  assign probe_line_o = f3_next_line_q;
+  logic [LINE_HIGH_W-1:0] next_high;
+
+  assign next_high    = f3_low_carry_q ? f3_next_high_q : f3_line[LINE_W-1:LINE_LOW_W];
+  assign probe_line_o = {next_high, f3_next_low_q};
 
   assign f3_lookup_o = (f3_op_q != OP_NONE);
   assign f3_fetch_o  = (f3_op_q == OP_FETCH);

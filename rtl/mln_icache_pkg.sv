@@ -12,6 +12,8 @@ package mln_icache_pkg;
 
   // verilog_format: off
   localparam int unsigned LINE_W      = ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned LINE_LOW_W  = LINE_W / 2;
+  localparam int unsigned LINE_HIGH_W = LINE_W - LINE_LOW_W;
   localparam int unsigned HALF_OFFSET = LINE_OFFSET_W - 1;
   localparam int unsigned WORD_OFFSET = 3;
   localparam int unsigned SLOT_W      = $clog2(FILL_SLOTS);
@@ -155,19 +157,6 @@ package mln_icache_pkg;
   function automatic logic [CACHE_WAYS-1:0] upd_ways(input mln_icache_valid_upd_t upd,
                                                      input logic [SET_W-1:0] set);
     return (upd.valid && upd.set == set) ? upd.ways : '0;
-  endfunction
-
-  // Next line, with carries from a prefix tree of ANDs. Written as an add,
-  // the increment was mapped to a ripple chain that missed the clock.
-  function automatic logic [LINE_W-1:0] line_next(input logic [LINE_W-1:0] line);
-    logic [LINE_W-1:0] ones;
-    ones = line;
-    for (int unsigned span = 1; span < LINE_W; span *= 2) begin
-      for (int i = LINE_W - 1; i >= int'(span); i--) begin
-        ones[i] &= ones[i-int'(span)];
-      end
-    end
-    return line ^ {ones[LINE_W-2:0], 1'b1};
   endfunction
 
   // Field helpers read part of their argument
