@@ -425,6 +425,18 @@ module mln_icache
     end
   end
 
+  // Array clear
+  // The pair clear drives every unit of the pair, so the valid and PLRU bits
+  // take it from a flop of their own and are cleared one cycle later. The
+  // clear leaves every fill slot idle, so no line completes in that cycle,
+  // and the set reads below take the pending clear into account.
+  logic clear_arrays_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clear_arrays_q <= 1'b0;
+    else clear_arrays_q <= ctrl_icache_clear_i;
+  end
+
   logic [CACHE_SETS-1:0]                 valid_en;
   logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_next;
   logic [CACHE_SETS-1:0]                 plru_en;
@@ -439,9 +451,9 @@ module mln_icache
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
         set_ways |= upd_ways(fill_valid_upd[s], SET_W'(i));
       end
-      valid_en[i] = ctrl_icache_clear_i || (|clear_ways) || (|set_ways);
-      valid_next[i] = ctrl_icache_clear_i ? '0 : ((valid_q[i] & ~clear_ways) | set_ways);
-      plru_en[i] = ctrl_icache_clear_i || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
+      valid_en[i] = clear_arrays_q || (|clear_ways) || (|set_ways);
+      valid_next[i] = (clear_arrays_q ? '0 : (valid_q[i] & ~clear_ways)) | set_ways;
+      plru_en[i] = clear_arrays_q || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
     end
   end
 
@@ -452,20 +464,20 @@ module mln_icache
     end else begin
       for (int unsigned i = 0; i < CACHE_SETS; i++) begin
         if (valid_en[i]) valid_q[i] <= valid_next[i];
-        if (plru_en[i]) plru_q[i] <= ctrl_icache_clear_i ? '0 : plru_upd_q.bits;
+        if (plru_en[i]) plru_q[i] <= clear_arrays_q ? '0 : plru_upd_q.bits;
       end
     end
   end
 
   // Set reads
-  // A set is read with both registered updates taken as written, since they
-  // reach the valid bits only at the end of the cycle. The lookup reads its
-  // valid bits in F1, so the F2 hit compare starts from flops, and the
-  // updates decided while it is in F2 and F3 are applied from their registers
-  // there. The core's address comes late, so the set of a waiting probe or
-  // replay is read apart and the result is chosen last. A row write never
-  // shares a cycle with an F1 read, so no fill completes in the F1 cycle. The
-  // pair clear itself kills the lookup.
+  // A set is read with both registered updates and a pending clear taken as
+  // written, since they reach the arrays only at the end of the cycle. The
+  // lookup reads its valid bits in F1, so the F2 hit compare starts from
+  // flops, and the updates decided while it is in F2 and F3 are applied from
+  // their registers there. The core's address comes late, so the set of a
+  // waiting probe or replay is read apart and the result is chosen last. A
+  // row write never shares a cycle with an F1 read, so no fill completes in
+  // the F1 cycle. The pair clear itself kills the lookup.
   logic [1:0][     SET_W-1:0] f1_sets;
   logic [1:0][CACHE_WAYS-1:0] f1_reads;
 
@@ -477,6 +489,7 @@ module mln_icache
       f1_reads[k] &= ~upd_ways(scrub_upd_q, f1_sets[k]);
     end
     pipe_f1_valid = (probe_pick_q || replay_issue_pick) ? f1_reads[1] : f1_reads[0];
+    if (clear_arrays_q) pipe_f1_valid = '0;
   end
 
   always_comb begin
@@ -503,7 +516,7 @@ module mln_icache
     end
     scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_q, scrub_f2_set);
     scrub_f2_valid_next = (scrub_f2_valid_next & ~upd_ways(scrub_upd_q, scrub_f2_set)) | set_ways;
-    if (ctrl_icache_clear_i) scrub_f2_valid_next = '0;
+    if (ctrl_icache_clear_i || clear_arrays_q) scrub_f2_valid_next = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
