@@ -162,7 +162,6 @@ module mln_icache
   logic                                                       beat_valid;
   logic                    [     SLOT_W-1:0]                  beat_slot;
   logic                                                       beat_error;
-  logic                    [BEAT_CODE_W-1:0]                  beat_code;
   mln_icache_beat_t                                           beat;
   mln_icache_slot_status_t [ FILL_SLOTS-1:0]                  slot_status;
   mln_icache_slot_state_e  [ FILL_SLOTS-1:0]                  slot_state;
@@ -678,19 +677,11 @@ module mln_icache
   // Fill slots
   // ==========================================================================
 
-  // One beat arrives per cycle, so one pair of encoders serves both slots
-  for (genvar k = 0; k < BEAT_WORDS; k++) begin : g_beat_enc
-    mln_secded_enc u_secded_enc (
-        .data_i(axi_icache_rd_rsp_i.data[k*XLEN+:XLEN]),
-        .code_o(beat_code[k*ECC_CODE_W+:ECC_CODE_W])
-    );
-  end
-
   always_comb begin
     beat       = '0;
     beat.valid = beat_valid;
     beat.error = beat_error;
-    beat.code  = beat_code;
+    beat.data  = axi_icache_rd_rsp_i.data;
   end
 
   for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot

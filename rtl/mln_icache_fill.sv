@@ -28,31 +28,31 @@ module mln_icache_fill
   // State
   // ==========================================================================
 
-  mln_icache_slot_state_e                   state_q;
-  mln_icache_slot_state_e                   state_next;
-  logic                   [     LINE_W-1:0] line_q;
-  logic                                     half_q;
-  logic                   [      WAY_W-1:0] way_q;
-  mln_rd_class_e                            cls_q;
-  logic                                     error_q;
-  logic                                     error_next;
-  logic                   [ BEAT_CNT_W-1:0] beat_count_q;
-  logic                   [ BEAT_CNT_W-1:0] beat_count_next;
-  logic                   [  LINE_ROWS-1:0] row_pending_q;
-  logic                   [  LINE_ROWS-1:0] row_pending_next;
-  logic                                     row_waited_q;
-  logic                   [BEAT_CODE_W-1:0] first_code_q     [LINE_ROWS];
-  logic                   [BEAT_CODE_W-1:0] second_code_q    [LINE_ROWS];
-  logic                                     tag_parity;
+  mln_icache_slot_state_e                  state_q;
+  mln_icache_slot_state_e                  state_next;
+  logic                   [    LINE_W-1:0] line_q;
+  logic                                    half_q;
+  logic                   [     WAY_W-1:0] way_q;
+  mln_rd_class_e                           cls_q;
+  logic                                    error_q;
+  logic                                    error_next;
+  logic                   [BEAT_CNT_W-1:0] beat_count_q;
+  logic                   [BEAT_CNT_W-1:0] beat_count_next;
+  logic                   [ LINE_ROWS-1:0] row_pending_q;
+  logic                   [ LINE_ROWS-1:0] row_pending_next;
+  logic                                    row_waited_q;
+  logic                   [AXI_DATA_W-1:0] first_data_q     [LINE_ROWS];
+  logic                   [AXI_DATA_W-1:0] second_data_q    [LINE_ROWS];
+  logic                                    tag_parity;
 
-  logic                                     alloc_take;
-  logic                                     grant_take;
-  logic                                     beat_take;
-  logic                                     beat_last;
-  logic                                     row_done;
-  logic                                     done_row;
-  logic                                     write_sel;
-  logic                                     row_written;
+  logic                                    alloc_take;
+  logic                                    grant_take;
+  logic                                    beat_take;
+  logic                                    beat_last;
+  logic                                    row_done;
+  logic                                    done_row;
+  logic                                    write_sel;
+  logic                                    row_written;
 
   assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state_q == SLOT_IDLE);
   assign grant_take  = grant_i && (state_q == SLOT_REQ) && !clear_i;
@@ -163,13 +163,13 @@ module mln_icache_fill
 
     always_ff @(posedge clk_i) begin
       if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW)) begin
-        first_code_q[r] <= beat_i.code;
+        first_data_q[r] <= beat_i.data;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW + 1)) begin
-        second_code_q[r] <= beat_i.code;
+        second_data_q[r] <= beat_i.data;
       end
     end
   end
@@ -194,6 +194,21 @@ module mln_icache_fill
     write_copy_q.valid  <= |row_pending_next;
     write_copy_q.waited <= |(row_pending_q & row_pending_next);
     if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
+  end
+
+  // Row encode
+  // The beats are kept as they arrive and the row on offer is encoded on its
+  // way to the macros, which keeps the encoders off the R data input path.
+  logic [ROW_WORDS*XLEN-1:0] row_words;
+  logic [      ROW_BITS-1:0] row_code;
+
+  assign row_words = {second_data_q[data_row_q], first_data_q[data_row_q]};
+
+  for (genvar k = 0; k < ROW_WORDS; k++) begin : g_row_enc
+    mln_secded_enc u_secded_enc (
+        .data_i(row_words[k*XLEN+:XLEN]),
+        .code_o(row_code[k*ECC_CODE_W+:ECC_CODE_W])
+    );
   end
 
   mln_tag_parity u_tag_parity (
@@ -232,7 +247,7 @@ module mln_icache_fill
     row_write_o.tag_write = !write_sel;
     row_write_o.last      = write_sel;
     row_write_o.tag_entry = {tag_parity, line_tag(line_q)};
-    row_write_o.data      = {second_code_q[data_row_q], first_code_q[data_row_q]};
+    row_write_o.data      = row_code;
   end
 
   assign write_copy_o = write_copy_q;

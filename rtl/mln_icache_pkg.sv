@@ -18,9 +18,7 @@ package mln_icache_pkg;
   localparam int unsigned WORD_OFFSET = 3;
   localparam int unsigned SLOT_W      = $clog2(FILL_SLOTS);
   localparam int unsigned BEAT_CNT_W  = $clog2(FILL_BEATS);
-  localparam int unsigned BEAT_WORDS  = AXI_DATA_W / XLEN;
   localparam int unsigned LINE_ROWS   = FILL_BEATS / 2;
-  localparam int unsigned BEAT_CODE_W = BEAT_WORDS * ECC_CODE_W;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
   localparam int unsigned TRACK_PTR_W = TRACK_IDX_W + 1;
@@ -127,11 +125,11 @@ package mln_icache_pkg;
     logic [CACHE_WAYS-1:0][TAG_W-1:0]       tags;
   } mln_icache_finding_t;
 
-  // R beat for one slot, words already encoded
+  // R beat for one slot
   typedef struct packed {
-    logic                   valid;
-    logic                   error;
-    logic [BEAT_CODE_W-1:0] code;
+    logic                  valid;
+    logic                  error;
+    logic [AXI_DATA_W-1:0] data;
   } mln_icache_beat_t;
 
   // ==========================================================================
