@@ -86,6 +86,8 @@ module mln_icache
   mln_icache_valid_upd_t                                      valid_upd_q;
   mln_icache_valid_upd_t                                      scrub_upd_next;
   mln_icache_valid_upd_t                                      scrub_upd_q;
+  mln_icache_valid_upd_t                                      valid_upd_copy_q;
+  mln_icache_valid_upd_t                                      scrub_upd_copy_q;
   mln_icache_plru_upd_t                                       plru_upd_q;
 
   // Next-line probe
@@ -424,6 +426,15 @@ module mln_icache
     end
   end
 
+  // The set reads take the pending updates from copies, so their compares
+  // do not wait for the buffer trees of the 128-set decode. The copies have
+  // no reset, so synthesis keeps them apart, and they load the reset state
+  // in reset.
+  always_ff @(posedge clk_i) begin
+    valid_upd_copy_q <= valid_upd_next;
+    scrub_upd_copy_q <= scrub_upd_next;
+  end
+
   // Array clear
   // The pair clear drives every unit of the pair, so the valid and PLRU bits
   // take it from a flop of their own and are cleared one cycle later. The
@@ -484,8 +495,8 @@ module mln_icache
     f1_sets[0] = set_of(core_icache_req_i.addr);
     f1_sets[1] = probe_valid_q ? line_set(probe_line_q) : set_of(replay_issue_addr);
     for (int unsigned k = 0; k < 2; k++) begin
-      f1_reads[k] = valid_q[f1_sets[k]] & ~upd_ways(valid_upd_q, f1_sets[k]);
-      f1_reads[k] &= ~upd_ways(scrub_upd_q, f1_sets[k]);
+      f1_reads[k] = valid_q[f1_sets[k]] & ~upd_ways(valid_upd_copy_q, f1_sets[k]);
+      f1_reads[k] &= ~upd_ways(scrub_upd_copy_q, f1_sets[k]);
     end
     pipe_f1_valid = (probe_pick_q || replay_issue_pick) ? f1_reads[1] : f1_reads[0];
     if (clear_arrays_q) pipe_f1_valid = '0;
@@ -513,8 +524,9 @@ module mln_icache
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
       set_ways |= upd_ways(fill_valid_upd[s], scrub_f2_set);
     end
-    scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_q, scrub_f2_set);
-    scrub_f2_valid_next = (scrub_f2_valid_next & ~upd_ways(scrub_upd_q, scrub_f2_set)) | set_ways;
+    scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_copy_q, scrub_f2_set);
+    scrub_f2_valid_next &= ~upd_ways(scrub_upd_copy_q, scrub_f2_set);
+    scrub_f2_valid_next |= set_ways;
     if (ctrl_icache_clear_i || clear_arrays_q) scrub_f2_valid_next = '0;
   end
 
@@ -524,8 +536,8 @@ module mln_icache
   end
 
   always_comb begin
-    scrub_f3_valid = scrub_f3_valid_q & ~upd_ways(valid_upd_q, scrub_f3_set);
-    scrub_f3_valid &= ~upd_ways(scrub_upd_q, scrub_f3_set);
+    scrub_f3_valid = scrub_f3_valid_q & ~upd_ways(valid_upd_copy_q, scrub_f3_set);
+    scrub_f3_valid &= ~upd_ways(scrub_upd_copy_q, scrub_f3_set);
   end
 
   // ==========================================================================
@@ -586,8 +598,8 @@ module mln_icache
       .f2_fill_ways_i   (pipe_f2_fill_ways),
       .f2_plru_next_i   (pipe_f2_plru_next),
       .f3_set_o         (pipe_f3_set),
-      .last_valid_upd_i (valid_upd_q),
-      .last_scrub_upd_i (scrub_upd_q),
+      .last_valid_upd_i (valid_upd_copy_q),
+      .last_scrub_upd_i (scrub_upd_copy_q),
       .last_plru_upd_i  (plru_upd_q),
       .slot_i           (slot_status),
       .head_refetch_i   (replay_head_entry.refetch),
