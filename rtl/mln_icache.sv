@@ -175,6 +175,8 @@ module mln_icache
   logic                    [ FILL_SLOTS-1:0]                  slot_error_first;
   logic                    [ FILL_SLOTS-1:0]                  slot_busy;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
+  mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_upd_q;
+  mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_upd_copy_q;
 
   // Scrub check
   logic                    [      SET_W-1:0]                  scrub_f2_set;
@@ -426,6 +428,19 @@ module mln_icache
     end
   end
 
+  // The lines that fills complete are written one cycle later too, so the
+  // row write schedule stays off the set decode. A pair clear drops them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_upd_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        fill_upd_q[s]       <= fill_valid_upd[s];
+        fill_upd_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+      end
+    end
+  end
+
   // The set reads take the pending updates from copies, so their compares
   // do not wait for the buffer trees of the 128-set decode. The copies have
   // no reset, so synthesis keeps them apart, and they load the reset state
@@ -433,6 +448,10 @@ module mln_icache
   always_ff @(posedge clk_i) begin
     valid_upd_copy_q <= valid_upd_next;
     scrub_upd_copy_q <= scrub_upd_next;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      fill_upd_copy_q[s]       <= fill_valid_upd[s];
+      fill_upd_copy_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+    end
   end
 
   // Array clear
@@ -459,7 +478,7 @@ module mln_icache
       clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_upd_q, SET_W'(i));
       set_ways   = '0;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        set_ways |= upd_ways(fill_valid_upd[s], SET_W'(i));
+        set_ways |= upd_ways(fill_upd_q[s], SET_W'(i));
       end
       valid_en[i] = clear_arrays_q || (|clear_ways) || (|set_ways);
       valid_next[i] = (clear_arrays_q ? '0 : (valid_q[i] & ~clear_ways)) | set_ways;
@@ -480,7 +499,7 @@ module mln_icache
   end
 
   // Set reads
-  // A set is read with both registered updates and a pending clear taken as
+  // A set is read with the registered updates and a pending clear taken as
   // written, since they reach the arrays only at the end of the cycle. The
   // lookup reads its valid bits in F1, so the F2 hit compare starts from
   // flops, and the updates decided while it is in F2 and F3 are applied from
@@ -497,6 +516,9 @@ module mln_icache
     for (int unsigned k = 0; k < 2; k++) begin
       f1_reads[k] = valid_q[f1_sets[k]] & ~upd_ways(valid_upd_copy_q, f1_sets[k]);
       f1_reads[k] &= ~upd_ways(scrub_upd_copy_q, f1_sets[k]);
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        f1_reads[k] |= upd_ways(fill_upd_copy_q[s], f1_sets[k]);
+      end
     end
     pipe_f1_valid = (probe_pick_q || replay_issue_pick) ? f1_reads[1] : f1_reads[0];
     if (clear_arrays_q) pipe_f1_valid = '0;
@@ -522,6 +544,7 @@ module mln_icache
     logic [CACHE_WAYS-1:0] set_ways;
     set_ways = '0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      set_ways |= upd_ways(fill_upd_copy_q[s], scrub_f2_set);
       set_ways |= upd_ways(fill_valid_upd[s], scrub_f2_set);
     end
     scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_copy_q, scrub_f2_set);

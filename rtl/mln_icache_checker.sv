@@ -47,6 +47,7 @@ module mln_icache_checker
     input logic                    [ FILL_SLOTS-1:0]                 slot_write_go,
     input mln_icache_row_write_t   [ FILL_SLOTS-1:0]                 slot_row_write,
     input mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                 fill_valid_upd,
+    input mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                 fill_upd_q,
     input logic                    [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
     input logic                    [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                     valid_upd_q,
@@ -194,6 +195,9 @@ module mln_icache_checker
   always_comb begin
     f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
     f3_valid_seen &= ~upd_ways(scrub_upd_q, pipe_f3_set);
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      f3_valid_seen |= upd_ways(fill_upd_q[s], pipe_f3_set);
+    end
   end
 
   assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
@@ -245,6 +249,9 @@ module mln_icache_checker
   always_comb begin
     parity_set_valid = valid_q[parity_set_q] & ~upd_ways(valid_upd_q, parity_set_q);
     parity_set_valid &= ~upd_ways(scrub_upd_q, parity_set_q);
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      parity_set_valid |= upd_ways(fill_upd_q[s], parity_set_q);
+    end
   end
 
   a_parity_invalidates_set :
@@ -291,6 +298,9 @@ module mln_icache_checker
     always_comb begin
       line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
       line_set_valid &= ~upd_ways(scrub_upd_q, line_set_q);
+      for (int unsigned k = 0; k < FILL_SLOTS; k++) begin
+        line_set_valid |= upd_ways(fill_upd_q[k], line_set_q);
+      end
     end
 
     a_line_valid_after_fill :
@@ -423,6 +433,7 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .slot_write_go           (slot_write_go),
     .slot_row_write          (slot_row_write),
     .fill_valid_upd          (fill_valid_upd),
+    .fill_upd_q              (fill_upd_q),
     .valid_q                 (valid_q),
     .plru_q                  (plru_q),
     .valid_upd_q             (valid_upd_q),

@@ -28,6 +28,7 @@ module mln_icache_bind;
       .scrub_upd_q        (scrub_upd_q),
       .plru_upd_q         (plru_upd_q),
       .fill_valid_upd     (fill_valid_upd),
+      .fill_upd_q         (fill_upd_q),
       .scrub_overflow     (scrub_overflow),
       .scrub_held_q       (scrub_held_q),
       .scrub_ready_q      (u_scrub.ready_q),

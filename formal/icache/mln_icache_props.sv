@@ -29,6 +29,7 @@ module mln_icache_props
     input mln_icache_valid_upd_t                                   scrub_upd_q,
     input mln_icache_plru_upd_t                                    plru_upd_q,
     input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd,
+    input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_upd_q,
     input logic                                                    scrub_overflow,
     input logic                                                    scrub_held_q,
     input logic                                                    scrub_ready_q,
@@ -80,6 +81,9 @@ module mln_icache_props
   always_comb begin
     f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
     f3_valid_seen &= ~upd_ways(scrub_upd_q, pipe_f3_set);
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      f3_valid_seen |= upd_ways(fill_upd_q[s], pipe_f3_set);
+    end
   end
 
   assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
@@ -111,6 +115,9 @@ module mln_icache_props
     always_comb begin
       line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
       line_set_valid &= ~upd_ways(scrub_upd_q, line_set_q);
+      for (int unsigned k = 0; k < FILL_SLOTS; k++) begin
+        line_set_valid |= upd_ways(fill_upd_q[k], line_set_q);
+      end
     end
 
     a_line_valid_after_fill :
