@@ -183,14 +183,15 @@ module mln_icache_fill
   // Copies for the write data
   // The wide data muxes of the slot and of the ways are selected by copies
   // of the row state, so the flops that schedule the write and address the
-  // macros keep a small load. The copies have no reset, so synthesis keeps
-  // them apart. They load like the flops they copy, the row state also in
-  // reset, and the way differs only while the slot is idle.
-  logic                   data_row_q;
-  mln_icache_write_copy_t write_copy_q;
+  // macros keep a small load. The row select has one copy for each word.
+  // The copies have no reset, so synthesis keeps them apart. They load like
+  // the flops they copy, the row state also in reset, and the way differs
+  // only while the slot is idle.
+  logic                   [ROW_WORDS-1:0] data_row_q;
+  mln_icache_write_copy_t                 write_copy_q;
 
   always_ff @(posedge clk_i) begin
-    data_row_q          <= !row_pending_next[0];
+    data_row_q          <= {ROW_WORDS{!row_pending_next[0]}};
     write_copy_q.valid  <= |row_pending_next;
     write_copy_q.waited <= |(row_pending_q & row_pending_next);
     if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
@@ -199,14 +200,19 @@ module mln_icache_fill
   // Row encode
   // The beats are kept as they arrive and the row on offer is encoded on its
   // way to the macros, which keeps the encoders off the R data input path.
-  logic [ROW_WORDS*XLEN-1:0] row_words;
-  logic [      ROW_BITS-1:0] row_code;
-
-  assign row_words = {second_data_q[data_row_q], first_data_q[data_row_q]};
+  logic [ROW_BITS-1:0] row_code;
 
   for (genvar k = 0; k < ROW_WORDS; k++) begin : g_row_enc
+    localparam int unsigned BEAT = k / BEAT_WORDS;
+    localparam int unsigned PART = k % BEAT_WORDS;
+
+    logic [XLEN-1:0] word;
+
+    assign word = BEAT == 0 ? first_data_q[data_row_q[k]][PART*XLEN+:XLEN] :
+        second_data_q[data_row_q[k]][PART*XLEN+:XLEN];
+
     mln_secded_enc u_secded_enc (
-        .data_i(row_words[k*XLEN+:XLEN]),
+        .data_i(word),
         .code_o(row_code[k*ECC_CODE_W+:ECC_CODE_W])
     );
   end

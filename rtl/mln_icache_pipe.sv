@@ -104,6 +104,7 @@ module mln_icache_pipe
   assign f2_set_o = set_of(f2_addr_q);
 
   logic [CACHE_WAYS-1:0]                 f2_parity;
+  logic [CACHE_WAYS-1:0]                 f2_select;
   logic [CACHE_WAYS-1:0]                 f2_match;
   logic [CACHE_WAYS-1:0][ECC_CODE_W-1:0] f2_word;
   logic [ECC_CODE_W-1:0]                 f2_code;
@@ -139,16 +140,19 @@ module mln_icache_pipe
     );
 
     assign f2_parity[w] = f2_valid[w] && (tag_parity ^ tag_rdata_i[w][TAG_W]);
-    assign f2_match[w]  = f2_valid[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
+    assign f2_select[w] = f2_valid_kept[w] && (tag_rdata_i[w][TAG_W-1:0] == tag_of(f2_addr_q));
+    assign f2_match[w]  = f2_select[w] && !f2_probe_drop;
     assign f2_word[w]   = data_rdata_i[w][ECC_CODE_W*32'(f2_word_sel)+:ECC_CODE_W];
   end
 
+  // The word and way are selected without the probe drop, which comes late
+  // from F3. They are read only with a hit, and a dropped set has none.
   always_comb begin
     f2_code = '0;
     f2_way  = '0;
     for (int unsigned w = 0; w < CACHE_WAYS; w++) begin
-      f2_code |= f2_word[w] & {ECC_CODE_W{f2_match[w]}};
-      f2_way |= WAY_W'(w) & {WAY_W{f2_match[w]}};
+      f2_code |= f2_word[w] & {ECC_CODE_W{f2_select[w]}};
+      f2_way |= WAY_W'(w) & {WAY_W{f2_select[w]}};
     end
   end
 

@@ -18,6 +18,7 @@ package mln_icache_pkg;
   localparam int unsigned WORD_OFFSET = 3;
   localparam int unsigned SLOT_W      = $clog2(FILL_SLOTS);
   localparam int unsigned BEAT_CNT_W  = $clog2(FILL_BEATS);
+  localparam int unsigned BEAT_WORDS  = AXI_DATA_W / XLEN;
   localparam int unsigned LINE_ROWS   = FILL_BEATS / 2;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
