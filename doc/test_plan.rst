@@ -85,12 +85,12 @@ Test                                Checks                                      
                                     when the fetch reports it
 ``icache_scrub_two_ways``           bad words in two ways of one row, one scrubber read        exists
 ``icache_invalidate_next``,         data and tag parity errors found by a fetch or by a        exists
-``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles later
-                                    by a fetch of the same word, of the other half line or of
-                                    another line of the set, or by a forced scrubber read of
-                                    the row. A fetch accepted after the invalidating read is
-                                    answered only from a refill that started after it, with
-                                    the memory word, and the fault is reported once.
+``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles
+                                    later by a fetch of the same word, of the other half line
+                                    or of another line of the set, or by a forced scrubber
+                                    read of the row. A fetch accepted after the invalidating
+                                    read is answered only from a refill that started after
+                                    it, with the memory word, and the fault is reported once.
 ``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
 ``scrubber_interval_64``,           merge against models of the cache and golden file, in
 ``scrubber_interval_large``         both builds, at N = 1, 64 and 65535
@@ -155,8 +155,6 @@ Test                                Checks                                      
                                     behind held write responses, eight taken and the ninth
                                     waiting with its record held back, a shadow fault on the
                                     waiting store, the eight written once in the first run
-``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
-                                    device load, slot PC equals the load's (counterexample 5)
 ``arbiter_random``                  random requests, weights and takes against a model, from   exists
                                     a random initial state
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
@@ -268,8 +266,8 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6 under rule L1: no pair prefetches before one of its    exists
-                                          own fills ended clean, and every victim fill within 48
+``top_r6_storm``,                         R6 under rule L1: no pair prefetches before one of its    exists
+``top_r6_storm_full``                     own fills ended clean, and every victim fill within 48
                                           cycles. The original premise, eight slots within three
                                           cycles, cannot occur at cold start since L1.
 ``top_s2_device_prefetch``                S2, code in the last line below the device region. A      exists
@@ -279,12 +277,24 @@ Test                                      Checks                                
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``,                     targets of 90% and 48 cycles, in the base and full        exists
-``top_target_storm_full``                 builds
-``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
-                                          reset
-``top_second_error_drain``                corner case 4 in the base build                           planned
-``top_mismatch_restart_clean``            counterexample 7                                          planned
+``top_target_storm``,                     targets of 90% and 48 cycles, in the base, full and       exists
+``top_target_storm_full``,                rollback builds
+``top_target_storm_rollback``
+``top_first_cycle_after_reset``,          in each build, a block reset, a software pair reset and   exists
+``top_first_cycle_after_reset_rollback``  a mismatch of one pair. The first cycle out of block
+``top_first_cycle_after_reset_scrubber``  reset takes an APB access with no wait state and has
+``top_first_cycle_after_reset_full``      RREADY and BREADY high. The first cycle of every RUN
+                                          takes the main core's fetch with ``data_ready`` high,
+                                          and an APB access starts in it.
+``top_second_error_drain``,               corner case 4 in the base build: a second mismatch, or a  exists
+``top_second_error_drain_fill``           fill that fails on its first beat, while the pair drains
+                                          after a mismatch. One ``EVT_MISMATCH``, one restart, the
+                                          failed fill ends inside the drain with its event, and
+                                          the bucket is full after the pair clear.
+``top_mismatch_restart_clean``,           counterexample 7: six mismatches of a resident loop with  exists
+``top_mismatch_restart_clean_rollback``   nothing to drain. Each restart has the shortest timing
+                                          of sections 6.3 and 6.5, and one ``EVT_MISMATCH`` is
+                                          counted for each fault.
 ``top_rbreview_r3_replay_slverr``         R3, counterexample 3: a device load answered SLVERR and   exists
                                           a fetch mismatch while it is on the bus. The replay is
                                           answered from the slot with the error flag, with one bus
@@ -336,6 +346,16 @@ Test                                      Checks                                
                                           and the rollback restores the state before the waiting
                                           store, which is then written once. The base build reruns
                                           the program and writes every store once more.
+``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
+``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
+``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
+``top_mismatch_storm_busy_full``,         run programs. On plain L2 timing each victim keeps 90%
+``top_mismatch_storm_busy_device``,       of its throughput and every fill within 48 cycles.
+``top_mismatch_storm_busy_stores_full``   Under random backpressure the victims run their programs
+                                          to the end against their commit logs, with no event.
+                                          The last two run the storm on the device and store
+                                          programs (``+STORM_PROGRAM``), with faults on every
+                                          channel.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
@@ -456,7 +476,7 @@ No.  Corner case                             Tests
 3    mismatch in the middle of a write       ``top_mismatch_write_burst``, with verified stores held on
      burst                                   AW and W by backpressure when the mismatch latches, each
                                              written once, ``top_rbreview_write_burst``
-4    second error during rollback            ``message.m``, ``top_second_error_drain`` (planned),
+4    second error during rollback            ``message.m``, ``top_second_error_drain``,
                                              ``top_rbreview_second_<kind>_<state>``
 5    refetch that returns SLVERR or bad      ``icache_refetch_slverr``, ``icache_refetch_bad_again``,
      data again                              ``top_refetch_slverr``, ``top_refetch_bad_again``
@@ -486,8 +506,8 @@ No.  Counterexample                  Stimulus and expected result               
 4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_rbreview_s4_trap_at_load``
      the slot                        fetch error at the load's PC after the restore.
                                      The pair ends in HELD with one bus read.
-5    slot records a stale PC         two-record instruction whose final record goes    ``pair_replay_slot_pc`` (planned),
-                                     with a device load, older stores answered at      ``top_rbreview_replay_multi_record``
+5    slot records a stale PC         two-record instruction whose final record goes    ``top_rbreview_replay_multi_record``
+                                     with a device load, older stores answered at
                                      once. The slot holds the load's PC, and a
                                      mismatch before the load's record commits gives
                                      one bus read.
@@ -496,9 +516,13 @@ No.  Counterexample                  Stimulus and expected result               
                                      third waits. Every store is written exactly
                                      once.
 7    stale shadow outputs after a    forced mismatch with nothing to drain. Exactly    ``pair_random``, ``top_mismatch``,
-     short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean`` (planned)
+     short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean``
                                      pair runs on.
 ===  ==============================  ================================================  ========================================
+
+Counterexample 5 is a fault in how the pair feeds the compared record to the
+replay slot. The pair testbench is built without the golden file and cannot
+roll back, so the case is tested at the top only.
 
 7  Known Issues
 ===============
@@ -550,3 +574,90 @@ C17   overdraw in RUN, in the drain of a mismatch and in the drain of a software
 C18   bucket depth lowered to the spent count or below and raised back, and a take while
       the lowered depth leaves no token
 ====  ==================================================================================
+
+9  Netlist Tests and Equivalence
+================================
+
+The equivalence checker proves each routed netlist of the unit-by-unit layout
+and the synthesized netlist of the full top equal to the RTL. The reference
+is read from ``rtl/mln_dcls_top.f`` with the macro define and the parameters
+of the synthesis run, and the macros are compared at their pins. A proof
+passes only when the checker ends with a proof. A difference, no answer within
+the budget of 1800 s, or a missing netlist fails the target.
+
+The synthesized netlist of the full top (default parameters) also runs one
+top-level program test in the simulator with the PDK's cell models, without
+timing. Every flop and memory starts at x, since the simulation is four-state
+and no random start state is set. The fake SRAM and register-file macros are
+simulated by the models in ``dv/gate/``, which hold the read data while the
+macro is idle or writes, as the RAM wrappers expect. The testbench of
+``dv/top`` is reused with ``MLN_TB_NO_BACKDOOR`` and without the bound
+checkers, so the test drives and observes the ports only.
+
+The table below lists the runs.
+
+=========================  ========================================================  ==============  ======
+Run                        Checks                                                    Target          Status
+=========================  ========================================================  ==============  ======
+equivalence of each        routed netlist of each layout run equals its RTL unit     ``make equiv``  exists
+routed unit
+equivalence of the top     synthesized netlist of the full top equals the RTL, with  ``make          exists
+                           the control rule off (section 9.1)                        equiv-top``
+``gate_program``           ``program_all`` (seed 5) on the synthesized netlist of    ``make gate``   exists
+                           the full top: retire stream, AXI traffic and registers
+                           against the reference model as in the RTL test
+``gate_x_check``           on every cycle after the block reset ends, the valid,     ``make gate``   exists
+                           ready, interrupt and core reset outputs are all known:
+                           ``rst_n``, ``fetch_ready``, ``data_ready``,
+                           ``irq_defer`` and the response and restore valids of
+                           every core, the trace valids, AW, W and AR valid, B
+                           and R ready, PREADY, PSLVERR, ``irq_error_o`` and
+                           ``irq_fatal_o``
+``gate_no_reset``          the x check reports unknown outputs when the netlist's    ``make gate``   exists
+                           reset is held released from time zero, so the check
+                           can fail
+=========================  ========================================================  ==============  ======
+
+9.1  Results
+------------
+
+The table below gives the results of this release. Run times are wall-clock
+times on the shared eight-core machine, with two threads for each proof.
+
+==================  =======================  ===============  ========  =====================================
+Run                 Netlist                  Cells            Run time  Result
+==================  =======================  ===============  ========  =====================================
+``make equiv-top``  full top, synthesized    193,328 and 72   574 s     proved, control rule off
+                                             macros
+``make equiv``      ``mln_fault_unit``,      25,878           66 s      proved
+                    routed
+``make equiv``      ``mln_fill_arbiter``,    2,592            11 s      proved
+                    routed
+``make equiv``      ``mln_pair_ctrl``,       541              10 s      proved
+                    routed
+``make equiv``      ``mln_scrubber``,        678              7 s       proved
+                    routed
+``gate_program``    full top, synthesized    193,328 and 72   117 s     passed, 42,096 cycles
+                                             macros
+``gate_x_check``    as above                 as above         as above  passed, 42,230 cycles checked, none
+                                                                        with an unknown control output
+``gate_no_reset``   as above                 as above         11 s      passed, unknown outputs reported in
+                                                                        all 1,993 cycles checked
+==================  =======================  ===============  ========  =====================================
+
+The full top's proof runs with the control rule off. Its reset synchronizer
+keeps three equal copies of the last stage (``mln_reset_sync``), and the
+checker finds no partner of its own for the flop that drives the clears, so it
+stops with no answer when the rule is on. Pulses on the clears of the top are
+therefore not checked by that proof. In their place, ``make equiv-top`` traces
+every clock and clear pin of the netlist back through buffers and inverters
+(``scripts/netlist_controls.py``) and fails unless each clock pin reaches
+``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
+only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
+22,658 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+rest are tied. The unit proofs keep the rule, since no unit holds the
+synchronizer.
+
+``make gate`` takes about four minutes with the synthesis run of the top, so
+it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
+part of it either.
