@@ -226,9 +226,7 @@ module mln_golden_count
     .code_o(base_encoded)
   );
 
-  // Plain always blocks hold the coded words because the backdoor tasks
-  // write them too, and always_ff allows no second writer.
-  always @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
     if (file_count_init_i) begin
       base_code_q <= '0;
     end else if (fold_b_q) begin
@@ -248,7 +246,7 @@ module mln_golden_count
 
   // A fold takes the whole delta, and the delta restarts at this cycle's
   // increment. The delta then stays below the threshold until the fold ends.
-  always @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
     if (file_count_init_i) begin
       delta_code_q <= '0;
     end else if (fold_start) begin
@@ -334,27 +332,5 @@ module mln_golden_count
   assign count_file_sum_syndrome_o = |sum_syndrome_q ? sum_syndrome_q : pending_syndrome_q;
   assign count_file_sum_single_o   = !sum_double_q && (sum_single_q || pending_q);
   assign count_file_sum_double_o   = sum_double_q;
-
-`ifndef SYNTHESIS
-
-  // ==========================================================================
-  // Simulation backdoor
-  // ==========================================================================
-
-  task automatic backdoor_flip_base(input int position);
-    if (position < 0 || position >= int'(ECC_CODE_W)) begin
-      $fatal(1, "backdoor_flip_base(%0d) outside %0d bits", position, ECC_CODE_W);
-    end
-    base_code_q[position] = ~base_code_q[position];
-  endtask
-
-  task automatic backdoor_flip_delta(input int position);
-    if (position < 0 || position >= int'(DELTA_CODE_W)) begin
-      $fatal(1, "backdoor_flip_delta(%0d) outside %0d bits", position, DELTA_CODE_W);
-    end
-    delta_code_q[position] = ~delta_code_q[position];
-  endtask
-
-`endif
 
 endmodule

@@ -551,9 +551,7 @@ module mln_golden_file
   // PC and CSR words
   // ==========================================================================
 
-  // Plain always blocks hold the flop words because the backdoor tasks write
-  // them too, and always_ff allows no second writer.
-  always @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
     if (init_active_q) begin
       pc_code_q <= pc_code;
     end else if (pc_write) begin
@@ -566,7 +564,7 @@ module mln_golden_file
   for (genvar slot = 0; slot < CSR_SLOTS; slot++) begin : g_csr
     localparam logic [RESTORE_TARGET_W-1:0] TARGET = RESTORE_TARGET_W'(int'(RESTORE_CSR_BASE) + slot);
 
-    always @(posedge clk_i) begin
+    always_ff @(posedge clk_i) begin
       if (init_active_q) begin
         csr_code_q[slot] <= '0;
       end else if (csr_write && csr_target == TARGET) begin
@@ -576,37 +574,5 @@ module mln_golden_file
       end
     end
   end
-
-`ifndef SYNTHESIS
-
-  // ==========================================================================
-  // Simulation backdoor
-  // ==========================================================================
-
-  // A flip waits for the next falling clock edge. Called at a rising edge it
-  // would race the write of a count word at that edge and could be lost.
-  task automatic backdoor_flip(input int target, input int position);
-    if (target < 0 || target >= int'(GOLDEN_WORDS) || position < 0 || position >= int'(ECC_CODE_W)) begin
-      $fatal(1, "backdoor_flip(%0d, %0d) outside %0d words of %0d bits", target, position,
-             GOLDEN_WORDS, ECC_CODE_W);
-    end
-    @(negedge clk_i);
-    if (target == int'(RESTORE_PC)) begin
-      pc_code_q[position] = ~pc_code_q[position];
-    end else if (target < int'(RESTORE_CSR_BASE)) begin
-      u_rf.backdoor_flip(target, position);
-    end else if (target < int'(RESTORE_COUNT)) begin
-      csr_code_q[target-int'(RESTORE_CSR_BASE)][position] = ~csr_code_q[target-int'(RESTORE_CSR_BASE)][position];
-    end else begin
-      u_count.backdoor_flip_base(position);
-    end
-  endtask
-
-  task automatic backdoor_flip_delta(input int position);
-    @(negedge clk_i);
-    u_count.backdoor_flip_delta(position);
-  endtask
-
-`endif
 
 endmodule

@@ -281,18 +281,6 @@ module mln_golden_file_tb;
     end
   endtask
 
-  task automatic flip(input int target, input int position);
-    u_dut.backdoor_flip(target, position);
-    ref_syndrome[target] ^= REF_H[position];
-    ref_flips[target]++;
-  endtask
-
-  task automatic flip_delta(input int position);
-    u_dut.backdoor_flip_delta(position);
-    ref_delta_syndrome ^= DELTA_H[position];
-    ref_delta_flips++;
-  endtask
-
   function automatic int random_target(input int kind);
     case (kind)
       0:       return $urandom_range(1, 63);
@@ -301,6 +289,87 @@ module mln_golden_file_tb;
       default: return int'(COUNT_TARGET);
     endcase
   endfunction
+
+  // ==========================================================================
+  // Bit flips
+  // ==========================================================================
+
+  // A flop word is forced to its flipped value at a falling edge and released
+  // at once. It keeps that value until its next write, and a write at the
+  // following rising edge is not lost. Register file rows use the backdoor of
+  // the array model.
+  logic [ECC_CODE_W-1:0]   flip_code;
+  logic [DELTA_CODE_W-1:0] flip_delta_code;
+
+  task automatic flip_stored(input int target, input int position);
+    if (target < 0 || target >= int'(GOLDEN_WORDS) || position < 0 || position >= int'(ECC_CODE_W)) begin
+      $fatal(1, "flip_stored(%0d, %0d) outside %0d words of %0d bits", target, position,
+             GOLDEN_WORDS, ECC_CODE_W);
+    end
+    @(negedge clk);
+    if (target == 0) begin
+      flip_code           = u_dut.pc_code_q;
+      flip_code[position] = ~flip_code[position];
+      force u_dut.pc_code_q = flip_code;
+      release u_dut.pc_code_q;
+    end else if (target < int'(RESTORE_CSR_BASE)) begin
+      u_dut.u_rf.backdoor_flip(target, position);
+    end else if (target < int'(COUNT_TARGET)) begin
+      flip_code           = u_dut.csr_code_q[target-int'(RESTORE_CSR_BASE)];
+      flip_code[position] = ~flip_code[position];
+      flip_csr(target - int'(RESTORE_CSR_BASE));
+    end else begin
+      flip_code           = u_dut.u_count.base_code_q;
+      flip_code[position] = ~flip_code[position];
+      force u_dut.u_count.base_code_q = flip_code;
+      release u_dut.u_count.base_code_q;
+    end
+  endtask
+
+  // Forces take a constant index
+  task automatic flip_csr(input int slot);
+    case (slot)
+      0:  begin force u_dut.csr_code_q[0] = flip_code;  release u_dut.csr_code_q[0];  end
+      1:  begin force u_dut.csr_code_q[1] = flip_code;  release u_dut.csr_code_q[1];  end
+      2:  begin force u_dut.csr_code_q[2] = flip_code;  release u_dut.csr_code_q[2];  end
+      3:  begin force u_dut.csr_code_q[3] = flip_code;  release u_dut.csr_code_q[3];  end
+      4:  begin force u_dut.csr_code_q[4] = flip_code;  release u_dut.csr_code_q[4];  end
+      5:  begin force u_dut.csr_code_q[5] = flip_code;  release u_dut.csr_code_q[5];  end
+      6:  begin force u_dut.csr_code_q[6] = flip_code;  release u_dut.csr_code_q[6];  end
+      7:  begin force u_dut.csr_code_q[7] = flip_code;  release u_dut.csr_code_q[7];  end
+      8:  begin force u_dut.csr_code_q[8] = flip_code;  release u_dut.csr_code_q[8];  end
+      9:  begin force u_dut.csr_code_q[9] = flip_code;  release u_dut.csr_code_q[9];  end
+      10: begin force u_dut.csr_code_q[10] = flip_code; release u_dut.csr_code_q[10]; end
+      11: begin force u_dut.csr_code_q[11] = flip_code; release u_dut.csr_code_q[11]; end
+      12: begin force u_dut.csr_code_q[12] = flip_code; release u_dut.csr_code_q[12]; end
+      13: begin force u_dut.csr_code_q[13] = flip_code; release u_dut.csr_code_q[13]; end
+      14: begin force u_dut.csr_code_q[14] = flip_code; release u_dut.csr_code_q[14]; end
+      default: begin force u_dut.csr_code_q[15] = flip_code; release u_dut.csr_code_q[15]; end
+    endcase
+  endtask
+
+  task automatic flip_stored_delta(input int position);
+    if (position < 0 || position >= int'(DELTA_CODE_W)) begin
+      $fatal(1, "flip_stored_delta(%0d) outside %0d bits", position, DELTA_CODE_W);
+    end
+    @(negedge clk);
+    flip_delta_code           = u_dut.u_count.delta_code_q;
+    flip_delta_code[position] = ~flip_delta_code[position];
+    force u_dut.u_count.delta_code_q = flip_delta_code;
+    release u_dut.u_count.delta_code_q;
+  endtask
+
+  task automatic flip(input int target, input int position);
+    flip_stored(target, position);
+    ref_syndrome[target] ^= REF_H[position];
+    ref_flips[target]++;
+  endtask
+
+  task automatic flip_delta(input int position);
+    flip_stored_delta(position);
+    ref_delta_syndrome ^= DELTA_H[position];
+    ref_delta_flips++;
+  endtask
 
   // ==========================================================================
   // Output monitor
@@ -607,9 +676,9 @@ module mln_golden_file_tb;
     change = value ^ (ref_word[COUNT_TARGET] - XLEN'(ref_count_since_fold));
     for (int position = 0; position < int'(XLEN); position++) begin
       if (change[position]) begin
-        u_dut.backdoor_flip(int'(COUNT_TARGET), position);
+        flip_stored(int'(COUNT_TARGET), position);
         for (int check = 0; check < int'(ECC_CHECK_W); check++) begin
-          if (REF_H[position][check]) u_dut.backdoor_flip(int'(COUNT_TARGET), int'(ECC_DATA_W) + check);
+          if (REF_H[position][check]) flip_stored(int'(COUNT_TARGET), int'(ECC_DATA_W) + check);
         end
       end
     end

@@ -104,21 +104,138 @@ endtask
 
 `ifndef MLN_TB_NO_BACKDOOR
 if (ROLLBACK_EN) begin : g_golden_backdoor
+
+  // A flop word is forced to its flipped value at a falling edge and released
+  // at once. It keeps that value until its next write, and a write at the
+  // following rising edge is not lost. Register file rows use the backdoor of
+  // the array model.
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_flip
+    logic [ECC_CODE_W-1:0] code;
+    logic [           7:0] delta_code;
+
+    task automatic flip_word(input int target, input int position);
+      if (target < 0 || target >= int'(GOLDEN_WORDS) || position < 0 || position >= int'(ECC_CODE_W)) begin
+        fail($sformatf("backdoor_golden_flip(%0d, %0d) outside %0d words of %0d bits", target, position,
+                       GOLDEN_WORDS, ECC_CODE_W));
+      end else if (target == int'(RESTORE_PC)) begin
+        code           = u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.pc_code_q;
+        code[position] = ~code[position];
+        force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.pc_code_q = code;
+        release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.pc_code_q;
+      end else if (target < int'(RESTORE_CSR_BASE)) begin
+        u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_rf.backdoor_flip(target, position);
+      end else if (target < int'(RESTORE_COUNT)) begin
+        code           = u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[target-int'(RESTORE_CSR_BASE)];
+        code[position] = ~code[position];
+        flip_csr(target - int'(RESTORE_CSR_BASE));
+      end else begin
+        code           = u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_count.base_code_q;
+        code[position] = ~code[position];
+        force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_count.base_code_q = code;
+        release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_count.base_code_q;
+      end
+    endtask
+
+    // Forces take a constant index
+    task automatic flip_csr(input int slot);
+      case (slot)
+        0: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[0] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[0];
+        end
+        1: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[1] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[1];
+        end
+        2: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[2] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[2];
+        end
+        3: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[3] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[3];
+        end
+        4: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[4] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[4];
+        end
+        5: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[5] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[5];
+        end
+        6: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[6] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[6];
+        end
+        7: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[7] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[7];
+        end
+        8: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[8] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[8];
+        end
+        9: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[9] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[9];
+        end
+        10: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[10] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[10];
+        end
+        11: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[11] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[11];
+        end
+        12: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[12] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[12];
+        end
+        13: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[13] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[13];
+        end
+        14: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[14] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[14];
+        end
+        default: begin
+          force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[15] = code;
+          release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.csr_code_q[15];
+        end
+      endcase
+    endtask
+
+    task automatic flip_delta(input int position);
+      if (position < 0 || position >= $bits(delta_code)) begin
+        fail($sformatf("backdoor_golden_flip_delta(%0d) outside %0d bits", position, $bits(delta_code)));
+      end else begin
+        delta_code           = u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_count.delta_code_q;
+        delta_code[position] = ~delta_code[position];
+        force u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_count.delta_code_q = delta_code;
+        release u_dut.g_pair[pair].u_pair.g_golden.u_golden_file.u_count.delta_code_q;
+      end
+    endtask
+  end
+
+  // A flip waits for the next falling clock edge. At a rising edge it would
+  // race the write of a count word at that edge and could be lost.
   always @(golden_flip_request) begin
     while (golden_flips.size() > 0) begin
       tb_golden_flip_t flip;
       flip = golden_flips[0];
+      @(negedge clk);
       case ({
         flip.pair[1:0], flip.delta
       })
-        3'd0: u_dut.g_pair[0].u_pair.g_golden.u_golden_file.backdoor_flip(flip.target, flip.position);
-        3'd1: u_dut.g_pair[0].u_pair.g_golden.u_golden_file.backdoor_flip_delta(flip.position);
-        3'd2: u_dut.g_pair[1].u_pair.g_golden.u_golden_file.backdoor_flip(flip.target, flip.position);
-        3'd3: u_dut.g_pair[1].u_pair.g_golden.u_golden_file.backdoor_flip_delta(flip.position);
-        3'd4: u_dut.g_pair[2].u_pair.g_golden.u_golden_file.backdoor_flip(flip.target, flip.position);
-        3'd5: u_dut.g_pair[2].u_pair.g_golden.u_golden_file.backdoor_flip_delta(flip.position);
-        3'd6: u_dut.g_pair[3].u_pair.g_golden.u_golden_file.backdoor_flip(flip.target, flip.position);
-        default: u_dut.g_pair[3].u_pair.g_golden.u_golden_file.backdoor_flip_delta(flip.position);
+        3'd0: g_flip[0].flip_word(flip.target, flip.position);
+        3'd1: g_flip[0].flip_delta(flip.position);
+        3'd2: g_flip[1].flip_word(flip.target, flip.position);
+        3'd3: g_flip[1].flip_delta(flip.position);
+        3'd4: g_flip[2].flip_word(flip.target, flip.position);
+        3'd5: g_flip[2].flip_delta(flip.position);
+        3'd6: g_flip[3].flip_word(flip.target, flip.position);
+        default: g_flip[3].flip_delta(flip.position);
       endcase
       void'(golden_flips.pop_front());
     end
