@@ -957,9 +957,13 @@ double error in either word makes target 80 uncorrectable.
 While ``ctrl_golden_restore_i`` is high the golden file sends targets 0 to 80
 on consecutive cycles. Each word is corrected through a SECDED decoder. A word
 with a single-bit error is sent corrected, and ``golden_ctrl_error_o`` reports
-its target and syndrome in the same cycle with ``uncorrectable`` clear. A word
-with a double-bit error is not sent. It is reported with ``uncorrectable``
-set, and no later word and no ``last`` follows. The words and reports come
+its target and syndrome in the same cycle with ``uncorrectable`` clear. The
+corrected word is written back in place at the end of that cycle if the level
+is still high, so the error is reported once and the next restore finds the
+word clean. Nothing commits during RESTORE and the register file write port
+is free, so the write-back does not lengthen the stream. A word with a
+double-bit error is not sent. It is reported with ``uncorrectable`` set, and
+no later word and no ``last`` follows. The words and reports come
 from flops, and their valid and ``last`` flags are qualified by the level in
 the same cycle, so nothing is sent once the level is low. A stream cut by the
 level starts again from target 0 at the next rise. After target 80 or a
@@ -981,10 +985,12 @@ and the target in its set field, with all other fields zero.
 
 The write-back of a word is cancelled when a committed record writes that word
 in cycles a to a+2, which is a record presented on the commit port from a-1
-to a+1. For target 80 every count and every fold counts as such a write. A
-write-back to a register word is also dropped when a record writes the
-register file in cycle a+2, because commits keep the write port. In both cases
-the event is still raised. Records that arrive during an initialisation are
+to a+1. For target 80 every count and every fold in cycles a and a+1 counts
+as such a write. In cycle a+2 a count or a fold takes priority over the
+write-back of the word it rewrites (the delta or the base), and the
+write-back of the other word still lands. A write-back to a register word is
+also dropped when a record writes the register file in cycle a+2, because
+commits keep the write port. In both cases the event is still raised. Records that arrive during an initialisation are
 ignored, and scrub requests are not acknowledged.
 
 7  Fill Arbitration and Token Buckets

@@ -116,15 +116,17 @@ module mln_golden_count
   logic fold_b_q;
   logic fold_start;
 
+  // The initialisation stops a fold at its flops, and it has priority over
+  // the fold at every word, so the start term need not see it
   assign fold_start = (delta_value >= FOLD_THRESHOLD) && !delta_double && !fold_a_q && !fold_b_q
-                    && !file_count_fold_block_i && !file_count_init_i;
+                    && !file_count_fold_block_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fold_a_q <= 1'b0;
       fold_b_q <= 1'b0;
     end else begin
-      fold_a_q <= fold_start;
+      fold_a_q <= fold_start && !file_count_init_i;
       fold_b_q <= fold_a_q && !file_count_init_i;
     end
   end
@@ -214,15 +216,21 @@ module mln_golden_count
   // Base write
   // ==========================================================================
 
-  logic [ECC_DATA_W-1:0] base_encode_data;
+  logic [ECC_CODE_W-1:0] sum_encoded;
   logic [ECC_CODE_W-1:0] base_encoded;
   logic                  base_fix;
 
-  assign base_encode_data = fold_b_q ? sum : read_base_q;
-  assign base_fix         = file_count_fix_i && read_base_single_q;
+  assign base_fix = file_count_fix_i && read_base_single_q;
+
+  // The fold and the fix have an encoder each, so the fold flag selects
+  // between finished code words
+  mln_secded_enc u_sum_enc (
+    .data_i(sum),
+    .code_o(sum_encoded)
+  );
 
   mln_secded_enc u_base_enc (
-    .data_i(base_encode_data),
+    .data_i(read_base_q),
     .code_o(base_encoded)
   );
 
@@ -230,7 +238,7 @@ module mln_golden_count
     if (file_count_init_i) begin
       base_code_q <= '0;
     end else if (fold_b_q) begin
-      base_code_q <= base_encoded ^ (sum_double_q ? BASE_POISON : '0);
+      base_code_q <= sum_encoded ^ (sum_double_q ? BASE_POISON : '0);
     end else if (base_fix) begin
       base_code_q <= base_encoded;
     end

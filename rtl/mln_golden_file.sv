@@ -4,7 +4,11 @@
 
 module mln_golden_file
   import mln_pkg::*;
-(
+  import mln_secded_pkg::*;
+#(
+  parameter int unsigned RF_ROWS   = GOLDEN_RF_ROWS,
+  parameter int unsigned CSR_WORDS = CSR_SLOTS
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -32,15 +36,30 @@ module mln_golden_file
   // Targets
   // ==========================================================================
 
-  localparam logic [GOLDEN_RF_IDX_W-1:0] INIT_LAST_ROW = GOLDEN_RF_IDX_W'(GOLDEN_RF_ROWS - 1);
+  // The CSR words follow the register file rows, and the count follows them
+  localparam int unsigned RF_IDX_W  = $clog2(RF_ROWS);
+  localparam int unsigned CSR_IDX_W = CSR_WORDS > 1 ? $clog2(CSR_WORDS) : 1;
+
+  localparam logic [RESTORE_TARGET_W-1:0] CSR_BASE     = RESTORE_TARGET_W'(RF_ROWS);
+  localparam logic [RESTORE_TARGET_W-1:0] COUNT_TARGET = RESTORE_TARGET_W'(RF_ROWS + CSR_WORDS);
+  localparam logic [RF_IDX_W-1:0]         INIT_LAST_ROW = RF_IDX_W'(RF_ROWS - 1);
 
   function automatic logic is_rf_target(input logic [RESTORE_TARGET_W-1:0] target);
-    return !target[RESTORE_TARGET_W-1] && (target[GOLDEN_RF_IDX_W-1:0] != '0);
+    return (target != RESTORE_PC) && (target < CSR_BASE);
   endfunction
 
-  // Targets above 80 are never requested, and they read the count
+  // Targets above the count are never requested, and they read the count
   function automatic logic is_count_target(input logic [RESTORE_TARGET_W-1:0] target);
-    return target[RESTORE_TARGET_W-1] && (target[RESTORE_TARGET_W-2:CSR_SLOT_W] != '0);
+    return target >= COUNT_TARGET;
+  endfunction
+
+  // Syndrome as in the decoder
+  function automatic logic [ECC_CHECK_W-1:0] syndrome_of(input logic [ECC_CODE_W-1:0] code);
+    logic [ECC_CHECK_W-1:0] syndrome;
+    for (int unsigned i = 0; i < ECC_CHECK_W; i++) begin
+      syndrome[i] = ^(code[ECC_DATA_W-1:0] & SECDED_CHECK_MASK[i]) ^ code[ECC_DATA_W+i];
+    end
+    return syndrome;
   endfunction
 
   // ==========================================================================
@@ -49,7 +68,7 @@ module mln_golden_file
 
   logic                       init_start;
   logic                       init_active_q;
-  logic [GOLDEN_RF_IDX_W-1:0] init_row_q;
+  logic [RF_IDX_W-1:0] init_row_q;
 
   assign init_start = ctrl_golden_init_i;
 
@@ -105,7 +124,7 @@ module mln_golden_file
                     && (commit_q.rd_file == REG_FILE_F || commit_q.rd_index != '0);
   assign rd_target  = {1'b0, commit_q.rd_file == REG_FILE_F, commit_q.rd_index};
   assign csr_write  = commit_valid_q && commit_q.csr_valid;
-  assign csr_target = RESTORE_CSR_BASE | RESTORE_TARGET_W'(commit_q.csr_slot);
+  assign csr_target = CSR_BASE + RESTORE_TARGET_W'(commit_q.csr_slot);
   assign pc_write   = commit_valid_q && commit_q.last;
 
   logic [ECC_CODE_W-1:0] rd_code;
@@ -208,14 +227,15 @@ module mln_golden_file
   logic                        stream_issue;
   logic [RESTORE_TARGET_W-1:0] stream_issue_target;
   logic                        stream_stop;
+  logic                        stream_cut_q;
 
   logic                        read_valid_q;
-  logic                        scrub_wb_valid_q;
-  logic [RESTORE_TARGET_W-1:0] scrub_target_q;
+  logic                        wb_valid_q;
+  logic [RESTORE_TARGET_W-1:0] wb_target_q;
 
   // The first word waits for every write in flight, so the stream reads the
   // state of the last committed instruction
-  assign stream_quiet = !commit_valid_q && !count_busy && !read_valid_q && !scrub_wb_valid_q
+  assign stream_quiet = !commit_valid_q && !count_busy && !read_valid_q && !wb_valid_q
                       && !init_active_q;
   // An initialisation pulse clears the stream state and the read stage, so it
   // need not hold back the issue itself
@@ -232,12 +252,12 @@ module mln_golden_file
       stream_active_q <= 1'b0;
       stream_done_q   <= 1'b0;
       stream_target_q <= '0;
-    end else if (stream_stop) begin
+    end else if (stream_cut_q) begin
       stream_active_q <= 1'b0;
       stream_done_q   <= 1'b1;
     end else if (stream_issue) begin
-      stream_active_q <= stream_issue_target != RESTORE_COUNT;
-      stream_done_q   <= stream_issue_target == RESTORE_COUNT;
+      stream_active_q <= stream_issue_target != COUNT_TARGET;
+      stream_done_q   <= stream_issue_target == COUNT_TARGET;
       stream_target_q <= stream_issue_target + 1'b1;
     end
   end
@@ -259,7 +279,7 @@ module mln_golden_file
   logic                        read_issue;
   logic [RESTORE_TARGET_W-1:0] read_issue_target;
   logic [      ECC_CODE_W-1:0] pc_code_q;
-  logic [      ECC_CODE_W-1:0] csr_code_q [CSR_SLOTS];
+  logic [      ECC_CODE_W-1:0] csr_code_q [CSR_WORDS];
 
   assign read_issue        = stream_issue || scrub_ack;
   // The level selects the target because the scrubber is never served while
@@ -273,13 +293,11 @@ module mln_golden_file
   logic                        read_count_q;
   logic [      ECC_CODE_W-1:0] read_flop_word_q;
 
-  // A stream word issued while the word before it shows a double error is
-  // dropped, so nothing after that word is sent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= (scrub_ack || (stream_issue && !stream_stop)) && !init_start;
+      read_valid_q <= (scrub_ack || (stream_issue && !stream_cut_q)) && !init_start;
     end
   end
 
@@ -292,29 +310,29 @@ module mln_golden_file
     read_rf_q        <= is_rf_target(read_issue_target);
     read_count_q     <= is_count_target(read_issue_target);
     read_flop_word_q <= (read_issue_target == RESTORE_PC) ? pc_code_q
-                                                          : csr_code_q[read_issue_target[CSR_SLOT_W-1:0]];
+                                                          : csr_code_q[read_issue_target[CSR_IDX_W-1:0]];
   end
 
   // ==========================================================================
   // Register file
   // ==========================================================================
 
-  logic                       rf_write;
-  logic [GOLDEN_RF_IDX_W-1:0] rf_waddr;
-  logic [     ECC_CODE_W-1:0] rf_wdata;
-  logic [     ECC_CODE_W-1:0] rf_rdata;
-  logic                       rf_fix;
-  logic [     ECC_CODE_W-1:0] fix_code;
+  logic                  rf_write;
+  logic [  RF_IDX_W-1:0] rf_waddr;
+  logic [ECC_CODE_W-1:0] rf_wdata;
+  logic [ECC_CODE_W-1:0] rf_rdata;
+  logic                  rf_fix;
+  logic [ECC_CODE_W-1:0] fix_code;
 
   always_comb begin
     rf_write = 1'b1;
-    rf_waddr = scrub_target_q[GOLDEN_RF_IDX_W-1:0];
+    rf_waddr = wb_target_q[RF_IDX_W-1:0];
     rf_wdata = fix_code;
     if (init_active_q) begin
       rf_waddr = init_row_q;
       rf_wdata = '0;
     end else if (rd_write) begin
-      rf_waddr = rd_target[GOLDEN_RF_IDX_W-1:0];
+      rf_waddr = rd_target[RF_IDX_W-1:0];
       rf_wdata = rd_code;
     end else begin
       rf_write = rf_fix;
@@ -322,12 +340,12 @@ module mln_golden_file
   end
 
   mln_rf_1r1w #(
-    .DEPTH(GOLDEN_RF_ROWS),
+    .DEPTH(RF_ROWS),
     .WIDTH(ECC_CODE_W)
   ) u_rf (
     .clk_i  (clk_i),
     .re_i   (read_issue && is_rf_target(read_issue_target)),
-    .raddr_i(read_issue_target[GOLDEN_RF_IDX_W-1:0]),
+    .raddr_i(read_issue_target[RF_IDX_W-1:0]),
     .rdata_o(rf_rdata),
     .we_i   (rf_write),
     .waddr_i(rf_waddr),
@@ -338,21 +356,34 @@ module mln_golden_file
   // Check stage
   // ==========================================================================
 
-  logic [ ECC_CODE_W-1:0] check_code;
+  logic [ ECC_DATA_W-1:0] check_word;
   logic [ ECC_DATA_W-1:0] check_data;
   logic [ECC_CHECK_W-1:0] check_syndrome;
+  logic [ ECC_DATA_W-1:0] check_mask;
   logic                   check_single;
   logic                   check_double;
 
-  assign check_code = read_rf_q ? rf_rdata : read_flop_word_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ECC_CHECK_W-1:0] mask_syndrome;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // Each source has its own syndrome tree and only the syndrome is selected,
+  // so the select of the 72-bit word mux stays off the paths into the flags
+  // and the correction
+  assign check_word     = read_rf_q ? rf_rdata[ECC_DATA_W-1:0] : read_flop_word_q[ECC_DATA_W-1:0];
+  assign check_syndrome = read_rf_q ? syndrome_of(rf_rdata) : syndrome_of(read_flop_word_q);
+
+  // A code word of zero data and check bits s has the syndrome s. Its decode
+  // gives the error flags and the correction mask of any word with syndrome s.
   mln_secded_dec u_check_dec (
-    .code_i        (check_code),
-    .data_o        (check_data),
-    .syndrome_o    (check_syndrome),
+    .code_i        ({check_syndrome, ECC_DATA_W'(0)}),
+    .data_o        (check_mask),
+    .syndrome_o    (mask_syndrome),
     .single_error_o(check_single),
     .double_error_o(check_double)
   );
+
+  assign check_data = check_word ^ check_mask;
 
   // The stream takes the full count, the scrubber checks base and delta
   logic                   stream_word;
@@ -362,7 +393,9 @@ module mln_golden_file
   logic                   word_single;
   logic                   word_double;
 
-  assign stream_word = read_valid_q && !read_scrub_q;
+  // Once a double error has cut the stream, the words still in flight are
+  // dropped
+  assign stream_word = read_valid_q && !read_scrub_q && !stream_cut_q;
   assign scrub_word  = read_valid_q && read_scrub_q;
 
   always_comb begin
@@ -382,7 +415,19 @@ module mln_golden_file
     end
   end
 
+  // The cut is registered, which keeps the check off the issue logic. The
+  // two words issued behind the double error never leave the check stage.
   assign stream_stop = stream_word && word_double && ctrl_golden_restore_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_cut_q <= 1'b0;
+    end else if (!ctrl_golden_restore_i || init_start) begin
+      stream_cut_q <= 1'b0;
+    end else if (stream_stop) begin
+      stream_cut_q <= 1'b1;
+    end
+  end
 
   // A count error corrected by a fold or a count is reported by one read
   assign count_reported = read_count_q && (scrub_word || (stream_word && ctrl_golden_restore_i))
@@ -459,28 +504,38 @@ module mln_golden_file
   // ==========================================================================
 
   logic                        scrub_found;
+  logic                        wb_found;
   logic                        unusable_q;
   logic                        event_valid_q;
   logic                        event_double_q;
   logic [     ECC_CHECK_W-1:0] event_syndrome_q;
 
-  logic                        scrub_wb_cancel_q;
-  logic [      ECC_DATA_W-1:0] scrub_wb_data_q;
-  logic                        scrub_rf_q;
-  logic                        scrub_pc_q;
-  logic                        scrub_count_q;
-  logic [       CSR_SLOTS-1:0] scrub_csr_q;
-  logic                        scrub_fix;
+  logic                        wb_stream_q;
+  logic                        wb_cancel_q;
+  logic [      ECC_DATA_W-1:0] wb_data_q;
+  logic                        wb_rf_q;
+  logic                        wb_pc_q;
+  logic                        wb_count_q;
+  logic [       CSR_WORDS-1:0] wb_csr_q;
+  logic                        wb_fix;
 
   assign scrub_found = scrub_word && (word_single || word_double) && !init_start;
 
+  // A single error is written back in place when a scrub read finds it and
+  // when a restore stream reports it. Nothing commits during RESTORE, and the
+  // register file write port is free while the stream reads. A stream
+  // write-back needs the level in its own cycle too, as the report does, so
+  // that no error is corrected without being reported.
+  assign wb_found = (scrub_word || (stream_word && ctrl_golden_restore_i)) && word_single
+                  && !init_start;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_wb_valid_q <= 1'b0;
-      event_valid_q    <= 1'b0;
+      wb_valid_q    <= 1'b0;
+      event_valid_q <= 1'b0;
     end else begin
-      scrub_wb_valid_q <= scrub_found && word_single;
-      event_valid_q    <= scrub_found;
+      wb_valid_q    <= wb_found;
+      event_valid_q <= scrub_found;
     end
   end
 
@@ -489,25 +544,32 @@ module mln_golden_file
     if (!rst_ni) begin
       event_double_q   <= 1'b0;
       event_syndrome_q <= '0;
-      scrub_target_q   <= '0;
     end else if (scrub_word) begin
       event_double_q   <= word_double;
       event_syndrome_q <= word_syndrome;
-      scrub_target_q   <= read_target_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_target_q <= '0;
+    end else if (read_valid_q) begin
+      wb_target_q <= read_target_q;
     end
   end
 
   // The word kind is decoded here, so the write-back enables of the flop
   // words come straight from flops
   always_ff @(posedge clk_i) begin
-    if (scrub_word) begin
-      scrub_wb_cancel_q <= read_cancel_q || commit_hits(commit_writes, read_target_q);
-      scrub_wb_data_q   <= word_data;
-      scrub_rf_q        <= read_rf_q;
-      scrub_pc_q        <= read_target_q == RESTORE_PC;
-      scrub_count_q     <= read_count_q;
-      for (int unsigned slot = 0; slot < CSR_SLOTS; slot++) begin
-        scrub_csr_q[slot] <= read_target_q == (RESTORE_CSR_BASE | RESTORE_TARGET_W'(slot));
+    if (read_valid_q) begin
+      wb_stream_q <= !read_scrub_q;
+      wb_cancel_q <= read_cancel_q || commit_hits(commit_writes, read_target_q);
+      wb_data_q   <= word_data;
+      wb_rf_q     <= read_rf_q;
+      wb_pc_q     <= read_target_q == RESTORE_PC;
+      wb_count_q  <= read_count_q;
+      for (int unsigned slot = 0; slot < CSR_WORDS; slot++) begin
+        wb_csr_q[slot] <= read_target_q == CSR_BASE + RESTORE_TARGET_W'(slot);
       end
     end
   end
@@ -517,17 +579,19 @@ module mln_golden_file
     golden_scrub_event_o.valid    = event_valid_q;
     golden_scrub_event_o.kind     = event_double_q ? EVT_GOLDEN_DOUBLE : EVT_GOLDEN_SINGLE;
     golden_scrub_event_o.syndrome = event_syndrome_q;
-    golden_scrub_event_o.set      = scrub_target_q;
+    golden_scrub_event_o.set      = wb_target_q;
   end
 
   // A commit in the write-back cycle wins its own word. It also keeps the
   // register file port, and a register write-back that meets one is dropped.
-  assign scrub_fix = scrub_wb_valid_q && !scrub_wb_cancel_q && !init_active_q;
-  assign rf_fix    = scrub_fix && scrub_rf_q && !rd_write;
-  assign count_fix = scrub_fix && scrub_count_q && !count_written;
+  // The count gives its own writes of the base and the delta priority over a
+  // fix, and every word gives the initialisation priority.
+  assign wb_fix    = wb_valid_q && !wb_cancel_q && (!wb_stream_q || ctrl_golden_restore_i);
+  assign rf_fix    = wb_fix && wb_rf_q && !rd_write;
+  assign count_fix = wb_fix && wb_count_q;
 
   mln_secded_enc u_fix_enc (
-    .data_i(scrub_wb_data_q),
+    .data_i(wb_data_q),
     .code_o(fix_code)
   );
 
@@ -556,20 +620,20 @@ module mln_golden_file
       pc_code_q <= pc_code;
     end else if (pc_write) begin
       pc_code_q <= pc_code;
-    end else if (scrub_fix && scrub_pc_q) begin
+    end else if (wb_fix && wb_pc_q) begin
       pc_code_q <= fix_code;
     end
   end
 
-  for (genvar slot = 0; slot < CSR_SLOTS; slot++) begin : g_csr
-    localparam logic [RESTORE_TARGET_W-1:0] TARGET = RESTORE_TARGET_W'(int'(RESTORE_CSR_BASE) + slot);
+  for (genvar slot = 0; slot < CSR_WORDS; slot++) begin : g_csr
+    localparam logic [RESTORE_TARGET_W-1:0] TARGET = RESTORE_TARGET_W'(int'(CSR_BASE) + slot);
 
     always_ff @(posedge clk_i) begin
       if (init_active_q) begin
         csr_code_q[slot] <= '0;
       end else if (csr_write && csr_target == TARGET) begin
         csr_code_q[slot] <= csr_code;
-      end else if (scrub_fix && scrub_csr_q[slot]) begin
+      end else if (wb_fix && wb_csr_q[slot]) begin
         csr_code_q[slot] <= fix_code;
       end
     end

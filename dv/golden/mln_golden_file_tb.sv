@@ -129,6 +129,23 @@ module mln_golden_file_tb;
     ref_delta_reported   = 1'b0;
   endfunction
 
+  // A write-back rewrites the base and the delta of the count separately
+  function automatic void ref_write_back(input int target);
+    if (target != int'(COUNT_TARGET)) begin
+      ref_clear_flips(target);
+      return;
+    end
+    if (ref_flips[COUNT_TARGET] == 1) begin
+      ref_clear_flips(COUNT_TARGET);
+      ref_base_reported = 1'b0;
+    end
+    if (ref_delta_flips == 1) begin
+      ref_delta_syndrome = '0;
+      ref_delta_flips    = 0;
+      ref_delta_reported = 1'b0;
+    end
+  endfunction
+
   function automatic void ref_clear_flips(input int target);
     ref_syndrome[target] = '0;
     ref_flips[target]    = 0;
@@ -514,6 +531,11 @@ module mln_golden_file_tb;
       end
     end
     if (expected_words == int'(GOLDEN_WORDS) || stop_target == int'(COUNT_TARGET)) ref_count_read();
+
+    // Every word reported with a single error was written back
+    for (int target = 0; target < expected_words; target++) begin
+      if (expected_syndrome(target) != '0 && !expected_double(target)) ref_write_back(target);
+    end
   endtask
 
   // ==========================================================================
@@ -749,15 +771,19 @@ module mln_golden_file_tb;
                % (kind == 4 ? DELTA_CODE_W : ECC_CODE_W);
         target = kind == 4 ? int'(COUNT_TARGET) : random_target(kind);
 
+        // The restore reports the single error and writes the word back, so
+        // the next restore finds it clean
         if (kind == 4) flip_delta(first);
         else flip(target, first);
         restore_check(0);
+        restore_check(0);
 
         // Records across several folds leave a count error in place
+        if (kind == 4) flip_delta(first);
+        else flip(target, first);
         if (repeat_index == 2) begin
           commit_burst(40, 20);
           idle(10);
-          restore_check(0);
         end
 
         if (kind == 4) flip_delta(second);
@@ -892,10 +918,11 @@ module mln_golden_file_tb;
         if (target == int'(COUNT_TARGET)) ref_count_read();
         if (offset >= 0) ref_commit(record);
 
-        // A record presented two cycles after the acknowledge writes after the
-        // write-back. Otherwise the count record cancels the write-back, and
-        // the base flip stays.
-        if (kind != 3 || offset == 2) ref_clear_flips(target);
+        // A count record presented before the acknowledge or with it counts in
+        // the read or check cycle and cancels the write-back, so the base flip
+        // stays. A later one counts in the write-back cycle or after it, and
+        // only rewrites the delta.
+        if (kind != 3 || offset >= 1) ref_clear_flips(target);
         restore_check(0);
         ref_clear_flips(target);
         pulse_init();
@@ -939,7 +966,6 @@ module mln_golden_file_tb;
       commit = '0;
       ref_commit(record);
       expect_finding(target, ack_cycle, syndrome, 1'b0);
-      restore_check(0);
 
       // A second scrub finds the same error and now writes it back
       scrub(target, ack_cycle);
