@@ -987,10 +987,17 @@ in cycles a to a+2, which is a record presented on the commit port from a-1
 to a+1. For target 80 every count and every fold in cycles a and a+1 counts
 as such a write. In cycle a+2 a count or a fold takes priority over the
 write-back of the word it rewrites (the delta or the base), and the
-write-back of the other word still lands. A write-back to a register word is
-also dropped when a record writes the register file in cycle a+2, because
-commits keep the write port. In both cases the event is still raised. Records that arrive during an initialisation are
-ignored, and scrub requests are not acknowledged.
+write-back of the other word still lands. The event is raised in every case.
+
+Commits keep the write port of the register file. A write-back to a register
+word that meets a record for another register in cycle a+2 waits, and is
+written in the first later cycle in which no record writes the register file.
+A record for its own register cancels it while it waits. One write-back waits
+at a time, and a second one that meets a record meanwhile is dropped. A
+restore stream starts only once no write-back waits.
+
+Records that arrive during an initialisation are ignored, and scrub requests
+are not acknowledged.
 
 7  Fill Arbitration and Token Buckets
 =====================================

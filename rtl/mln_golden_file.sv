@@ -231,12 +231,13 @@ module mln_golden_file
 
   logic                        read_valid_q;
   logic                        wb_valid_q;
+  logic                        held_valid_q;
   logic [RESTORE_TARGET_W-1:0] wb_target_q;
 
   // The first word waits for every write in flight, so the stream reads the
   // state of the last committed instruction
   assign stream_quiet = !commit_valid_q && !count_busy && !read_valid_q && !wb_valid_q
-                      && !init_active_q;
+                      && !held_valid_q && !init_active_q;
   // An initialisation pulse clears the stream state and the read stage, so it
   // need not hold back the issue itself
   assign stream_start = ctrl_golden_restore_i && !stream_active_q && !stream_done_q && stream_quiet;
@@ -323,6 +324,9 @@ module mln_golden_file
   logic [ECC_CODE_W-1:0] rf_rdata;
   logic                  rf_fix;
   logic [ECC_CODE_W-1:0] fix_code;
+  logic [  RF_IDX_W-1:0] held_row_q;
+  logic [ECC_CODE_W-1:0] held_code_q;
+  logic                  held_write;
 
   always_comb begin
     rf_write = 1'b1;
@@ -334,10 +338,15 @@ module mln_golden_file
     end else if (rd_write) begin
       rf_waddr = rd_target[RF_IDX_W-1:0];
       rf_wdata = rd_code;
+    end else if (!rf_fix && held_valid_q) begin
+      rf_waddr = held_row_q;
+      rf_wdata = held_code_q;
     end else begin
       rf_write = rf_fix;
     end
   end
+
+  assign held_write = held_valid_q && !init_active_q && !rd_write && !rf_fix;
 
   mln_rf_1r1w #(
     .DEPTH(RF_ROWS),
@@ -594,6 +603,34 @@ module mln_golden_file
     .data_i(wb_data_q),
     .code_o(fix_code)
   );
+
+  // A register write-back that loses the port to a record for another
+  // register waits here for a cycle without a register write. A record for
+  // its own register cancels it. One write-back waits at a time, and a second
+  // one that loses the port meanwhile is dropped.
+  logic rf_fix_blocked;
+
+  assign rf_fix_blocked = wb_fix && wb_rf_q && rd_write
+                        && (rd_target[RF_IDX_W-1:0] != wb_target_q[RF_IDX_W-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (init_start || init_active_q) begin
+      held_valid_q <= 1'b0;
+    end else if (held_valid_q) begin
+      held_valid_q <= !held_write && !(rd_write && rd_target[RF_IDX_W-1:0] == held_row_q);
+    end else begin
+      held_valid_q <= rf_fix_blocked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!held_valid_q) begin
+      held_row_q  <= wb_target_q[RF_IDX_W-1:0];
+      held_code_q <= fix_code;
+    end
+  end
 
   // ==========================================================================
   // Unusable flag

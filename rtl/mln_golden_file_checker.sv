@@ -31,6 +31,7 @@ module mln_golden_file_checker
   input logic                  rd_write,
   input logic                  rf_fix,
   input logic                  wb_valid_q,
+  input logic                  held_write,
   input logic                  stream_active_q,
   input logic [3:0]            count_delta,
   input logic                  count_delta_double
@@ -152,11 +153,11 @@ module mln_golden_file_checker
   // ==========================================================================
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rf_write |-> init_active_q || (rd_write && commit_valid_q) || (rf_fix && wb_valid_q))
+    rf_write |-> init_active_q || (rd_write && commit_valid_q) || (rf_fix && wb_valid_q) || held_write)
   else $error("golden register file written without a commit, initialisation or write-back");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rf_write && !init_active_q && !rf_fix |-> $past(cq_golden_commit_i.valid))
+    rf_write && !init_active_q && !rf_fix && !held_write |-> $past(cq_golden_commit_i.valid))
   else $error("golden register file written without a committed record");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -273,8 +274,8 @@ module mln_golden_file_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     golden_core_restore_o.valid && (check_count || golden_core_restore_o.target != RESTORE_COUNT)
       |-> golden_core_restore_o.value == shadow_q[golden_core_restore_o.target])
-  else $error("target %0d restored as %h, last committed %h", golden_core_restore_o.target,
-              golden_core_restore_o.value, shadow_q[golden_core_restore_o.target]);
+  else $error("target %0d restored as %h, last committed %h", $sampled(golden_core_restore_o.target),
+              $sampled(golden_core_restore_o.value), $sampled(shadow_q[golden_core_restore_o.target]));
 
   // ==========================================================================
   // Scrub port

@@ -27,6 +27,7 @@ module mln_golden_file_binds;
     .rd_write               (rd_write),
     .rf_fix                 (rf_fix),
     .wb_valid_q             (wb_valid_q),
+    .held_write             (held_write),
     .stream_active_q        (stream_active_q),
     .count_delta            (u_count.delta_value),
     .count_delta_double     (u_count.delta_double)

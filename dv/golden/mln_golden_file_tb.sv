@@ -931,23 +931,25 @@ module mln_golden_file_tb;
     end
   endtask
 
-  // A commit to another register in the write-back cycle keeps the port, and
-  // the write-back is dropped
+  // A commit to another register in the write-back cycle keeps the port. The
+  // write-back waits for a cycle without a register write, unless a commit to
+  // its own register comes first.
   task automatic test_scrub_port();
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 16; round++) begin
       int          target;
       int          other;
       int unsigned ack_cycle;
-      mln_retire_t record;
+      int unsigned busy;
+      bit          own;
       logic [ECC_CHECK_W-1:0] syndrome;
 
       commit_burst(20, 10);
       idle(8);
       target = random_target(0);
-      other  = 1 + (target + $urandom_range(0, 61)) % 63;
+      busy   = $urandom_range(1, 6);
+      own    = round % 4 == 3;
       flip(target, $urandom_range(0, ECC_CODE_W - 1));
       syndrome = ref_syndrome[target];
-      record   = record_for(other);
 
       seen_events.delete();
       @(posedge clk);
@@ -960,17 +962,25 @@ module mln_golden_file_tb;
       @(posedge clk);
       #1;
       scrub_req = '0;
-      commit    = record;
-      @(posedge clk);
-      #1;
-      commit = '0;
-      ref_commit(record);
-      expect_finding(target, ack_cycle, syndrome, 1'b0);
 
-      // A second scrub finds the same error and now writes it back
-      scrub(target, ack_cycle);
+      // Register records from the write-back cycle on, the last one for the
+      // scrubbed register in some rounds
+      for (int step = 0; step < int'(busy); step++) begin
+        mln_retire_t record;
+        other  = 1 + (target + $urandom_range(0, 61)) % 63;
+        record = record_for(own && step == int'(busy) - 1 ? target : other);
+        commit = record;
+        @(posedge clk);
+        #1;
+        ref_commit(record);
+      end
+      commit = '0;
       expect_finding(target, ack_cycle, syndrome, 1'b0);
       ref_clear_flips(target);
+
+      // The word is clean for the next scrub, and holds its last commit
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, '0, 1'b0);
       restore_check(0);
     end
   endtask
