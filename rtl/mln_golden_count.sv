@@ -282,7 +282,11 @@ module mln_golden_count
   logic                   pending_q;
   logic [ECC_CHECK_W-1:0] pending_syndrome_q;
 
-  assign base_corrected  = fold_b_q && base_single;
+  // A fold that read no double error writes the base from a value read before
+  // any later upset, so any nonzero syndrome at the write is an error it
+  // corrects. This spares the column match on the path into the held
+  // syndrome.
+  assign base_corrected  = fold_b_q && !sum_double_q && (base_syndrome != '0);
   assign delta_corrected = (fold_start || file_count_increment_i) && delta_single;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

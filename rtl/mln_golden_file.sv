@@ -288,9 +288,11 @@ module mln_golden_file
   assign read_issue_target = ctrl_golden_restore_i ? stream_issue_target : scrub_golden_req_i.target;
 
   logic                        read_scrub_q;
+  logic                        read_stream_q;
   logic                        read_cancel_q;
   logic [RESTORE_TARGET_W-1:0] read_target_q;
   logic                        read_rf_q;
+  logic                        read_rf_syndrome_q;
   logic                        read_count_q;
   logic [      ECC_CODE_W-1:0] read_flop_word_q;
 
@@ -302,16 +304,26 @@ module mln_golden_file
     end
   end
 
+  // A stream read, as read_valid_q without the scrub reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_stream_q <= 1'b0;
+    end else begin
+      read_stream_q <= stream_issue && !stream_cut_q && !init_start;
+    end
+  end
+
   // The read stage loads in every cycle, which keeps the pair control off the
   // enables of its wide registers. Only a cycle with read_valid_q uses it.
   always_ff @(posedge clk_i) begin
-    read_scrub_q     <= scrub_ack;
-    read_cancel_q    <= scrub_ack && commit_hits(commit_writes, read_issue_target);
-    read_target_q    <= read_issue_target;
-    read_rf_q        <= is_rf_target(read_issue_target);
-    read_count_q     <= is_count_target(read_issue_target);
-    read_flop_word_q <= (read_issue_target == RESTORE_PC) ? pc_code_q
-                                                          : csr_code_q[read_issue_target[CSR_IDX_W-1:0]];
+    read_scrub_q       <= scrub_ack;
+    read_cancel_q      <= scrub_ack && commit_hits(commit_writes, read_issue_target);
+    read_target_q      <= read_issue_target;
+    read_rf_q          <= is_rf_target(read_issue_target);
+    read_rf_syndrome_q <= is_rf_target(read_issue_target);
+    read_count_q       <= is_count_target(read_issue_target);
+    read_flop_word_q   <= (read_issue_target == RESTORE_PC) ? pc_code_q
+                                                            : csr_code_q[read_issue_target[CSR_IDX_W-1:0]];
   end
 
   // ==========================================================================
@@ -378,9 +390,9 @@ module mln_golden_file
 
   // Each source has its own syndrome tree and only the syndrome is selected,
   // so the select of the 72-bit word mux stays off the paths into the flags
-  // and the correction
+  // and the correction. A copy of read_rf_q drives the syndrome select alone.
   assign check_word     = read_rf_q ? rf_rdata[ECC_DATA_W-1:0] : read_flop_word_q[ECC_DATA_W-1:0];
-  assign check_syndrome = read_rf_q ? syndrome_of(rf_rdata) : syndrome_of(read_flop_word_q);
+  assign check_syndrome = read_rf_syndrome_q ? syndrome_of(rf_rdata) : syndrome_of(read_flop_word_q);
 
   // A code word of zero data and check bits s has the syndrome s. Its decode
   // gives the error flags and the correction mask of any word with syndrome s.
@@ -399,6 +411,7 @@ module mln_golden_file
   logic                   scrub_word;
   logic [ ECC_DATA_W-1:0] word_data;
   logic [ECC_CHECK_W-1:0] word_syndrome;
+  logic                   word_error;
   logic                   word_single;
   logic                   word_double;
 
@@ -407,18 +420,23 @@ module mln_golden_file
   assign stream_word = read_valid_q && !read_scrub_q && !stream_cut_q;
   assign scrub_word  = read_valid_q && read_scrub_q;
 
+  // A nonzero syndrome is an error of either kind, which spares the column
+  // match on the paths into the report and event flags
   always_comb begin
     word_data     = check_data;
     word_syndrome = check_syndrome;
+    word_error    = |check_syndrome;
     word_single   = check_single;
     word_double   = check_double;
     if (read_count_q && read_scrub_q) begin
       word_syndrome = count_check_syndrome;
+      word_error    = count_check_single || count_check_double;
       word_single   = count_check_single;
       word_double   = count_check_double;
     end else if (read_count_q) begin
       word_data     = count_sum;
       word_syndrome = count_sum_syndrome;
+      word_error    = count_sum_single || count_sum_double;
       word_single   = count_sum_single;
       word_double   = count_sum_double;
     end
@@ -459,8 +477,7 @@ module mln_golden_file
   logic [     ECC_CHECK_W-1:0] error_syndrome_q;
 
   assign restore_send = stream_word && !word_double && ctrl_golden_restore_i && !init_start;
-  assign error_send   = stream_word && (word_single || word_double) && ctrl_golden_restore_i
-                      && !init_start;
+  assign error_send   = stream_word && word_error && ctrl_golden_restore_i && !init_start;
 
   // The output words are reset too, because the shadow delay line copies
   // every field of the port from the first cycle on
@@ -476,8 +493,10 @@ module mln_golden_file
     end
   end
 
-  // The words load for every stream word, and only the valid flags depend on
-  // the check, which keeps the decoder off the enables
+  // The words load for every stream read, the ones dropped behind a double
+  // error included, and only the valid flags depend on the check. The enable
+  // comes straight from a flop of its own, which keeps the decoder and the
+  // cut off the enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_target_q <= '0;
@@ -485,7 +504,7 @@ module mln_golden_file
       error_double_q   <= 1'b0;
       error_target_q   <= '0;
       error_syndrome_q <= '0;
-    end else if (stream_word) begin
+    end else if (read_stream_q) begin
       restore_target_q <= read_target_q;
       restore_value_q  <= word_data;
       error_double_q   <= word_double;
@@ -528,7 +547,7 @@ module mln_golden_file
   logic [       CSR_WORDS-1:0] wb_csr_q;
   logic                        wb_fix;
 
-  assign scrub_found = scrub_word && (word_single || word_double) && !init_start;
+  assign scrub_found = scrub_word && word_error && !init_start;
 
   // A single error is written back in place when a scrub read finds it and
   // when a restore stream reports it. Nothing commits during RESTORE, and the
