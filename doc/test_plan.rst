@@ -208,13 +208,16 @@ Test                                Checks                                      
                                     once
 ``golden_flips``                    single and double flips in a register, a CSR, the PC, the  exists
                                     base and the delta, corrected words and reports, stream
-                                    stopped at a double error
+                                    stopped at a double error, a single error reported by one
+                                    restore and written back so the next restore finds the
+                                    word clean
 ``golden_scrub_single``             scrub write-back of single errors in every kind of word,   exists
                                     and a walk of all 81 words one per cycle
 ``golden_scrub_cancel``             commits to the scrubbed word from one cycle before to two  exists
                                     cycles after the acknowledge
-``golden_scrub_port``               write-back dropped by a commit to another register in the  exists
-                                    write-back cycle
+``golden_scrub_port``               register write-back that meets one to six commits to       exists
+                                    other registers waits and lands, or is cancelled by a
+                                    commit to its own register
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists
@@ -415,9 +418,10 @@ Test                                      Checks                                
 4  Proofs and Models
 ====================
 
-Every proof runs in SymbiYosys by k-induction, so it holds at any depth. The
-table below lists the proofs with the depth of their base case, and the
-protocol models, which search every reachable state.
+Every proof runs in SymbiYosys by k-induction, so it holds at any depth,
+except the two golden file proofs, which are bounded. The table below lists
+the proofs with the depth of their base case or bound, and the protocol
+models, which search every reachable state.
 
 ======================  ==========================================================  =============  ======
 Run                     Checks                                                      Method, depth  Status
@@ -443,9 +447,32 @@ Run                     Checks                                                  
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
+``golden_stream.sby``   golden file with 4 register rows and 2 CSR slots, up to     bounded, 20    exists
+                        two flipped bits in every word written: restore targets
+                        leave in order from 0, each once, ``last`` only on the
+                        count, a double error is reported for the next target
+                        in order and no word follows it, and with the level
+                        held a stream ends at most 4 cycles plus one cycle per
+                        word after the rise
+``golden_value.sby``    golden file with 2 register rows and 1 CSR slot, one        bounded, 11    exists
+                        upset of one bit in the trace: every register file write
+                        and every PC or CSR write-back carries the last
+                        committed value of its word, every restored word, the
+                        count included, equals the last committed value of its
+                        target, and the rules of ``golden_stream.sby`` hold
 ``message.m``           replay, store release and ordering at message level         full search    exists
 ``pipeline.m``          compare, commit and store pipeline, cycle by cycle          full search    exists
 ======================  ==========================================================  =============  ======
+
+The golden file proofs hold the register file in flops and use an encoder that
+flips the chosen bits of every word it produces, which stands for an upset of
+the stored word after its write. The flip pattern is shared by the words
+written in one cycle. Committed values and the reset vector are one of two
+constants that differ in every bit, because free 64-bit data made each step
+take minutes in the solver. The retire count, the flip positions and every
+control input stay free. Each property is also a concurrent assertion of
+``rtl/mln_golden_file_checker.sv``, at full size, in every test that has a
+golden file.
 
 5  Corner Cases
 ===============
