@@ -9,32 +9,32 @@
 module mln_golden_file_checker
   import mln_pkg::*;
 (
-  input logic                  clk_i,
-  input logic                  rst_ni,
-  input logic [XLEN-1:0]       boot_golden_pc_i,
-  input logic                  ctrl_golden_init_i,
-  input logic                  golden_ctrl_init_done_o,
-  input logic                  ctrl_golden_restore_i,
-  input mln_restore_t          golden_core_restore_o,
-  input mln_golden_error_t     golden_ctrl_error_o,
-  input mln_retire_t           cq_golden_commit_i,
-  input mln_golden_scrub_req_t scrub_golden_req_i,
-  input logic                  golden_scrub_ack_o,
-  input mln_event_t            golden_scrub_event_o,
-  input logic                  rf_write,
-  input logic [GOLDEN_RF_IDX_W-1:0] rf_waddr,
-  input logic [ECC_CODE_W-1:0] rf_wdata,
-  input logic [ECC_CODE_W-1:0] pc_code_q,
-  input logic [ECC_CODE_W-1:0] csr_code_q [CSR_SLOTS],
-  input logic                  init_active_q,
-  input logic                  commit_valid_q,
-  input logic                  rd_write,
-  input logic                  rf_fix,
-  input logic                  wb_valid_q,
-  input logic                  held_write,
-  input logic                  stream_active_q,
-  input logic [3:0]            count_delta,
-  input logic                  count_delta_double
+  input logic                        clk_i,
+  input logic                        rst_ni,
+  input logic [XLEN-1:0]             boot_golden_pc_i,
+  input logic                        ctrl_golden_init_i,
+  input logic                        golden_ctrl_init_done_o,
+  input logic                        ctrl_golden_restore_i,
+  input mln_restore_t                golden_core_restore_o,
+  input mln_golden_error_t           golden_ctrl_error_o,
+  input mln_retire_t                 cq_golden_commit_i,
+  input mln_golden_scrub_req_t       scrub_golden_req_i,
+  input logic                        golden_scrub_ack_o,
+  input mln_event_t                  golden_scrub_event_o,
+  input logic                        rf_write,
+  input logic [GOLDEN_RF_IDX_W-1:0]  rf_waddr,
+  input logic [ECC_CODE_W-1:0]       rf_wdata,
+  input logic [ECC_CODE_W-1:0]       pc_code_q,
+  input logic [ECC_CODE_W-1:0]       csr_code_q [CSR_SLOTS],
+  input logic                        init_active_q,
+  input logic                        commit_valid_q,
+  input logic                        rd_write,
+  input logic                        rf_fix,
+  input logic                        wb_valid_q,
+  input logic                        held_write,
+  input logic                        stream_active_q,
+  input logic [3:0]                  count_delta,
+  input logic                        count_delta_double
 );
 
   // Properties are laid out by hand
@@ -57,9 +57,9 @@ module mln_golden_file_checker
   // ==========================================================================
 
   // Last committed value of every target, from the commit port alone
-  mln_retire_t                  record_q;
-  logic                         record_valid_q;
-  logic        [      XLEN-1:0] shadow_q      [GOLDEN_WORDS];
+  mln_retire_t                        record_q;
+  logic                               record_valid_q;
+  logic        [            XLEN-1:0] shadow_q         [GOLDEN_WORDS];
   logic        [RESTORE_TARGET_W-1:0] record_rd_target;
 
   assign record_rd_target = {1'b0, record_q.rd_file == REG_FILE_F, record_q.rd_index};
@@ -96,10 +96,10 @@ module mln_golden_file_checker
   // Stored words
   // ==========================================================================
 
-  logic [           XLEN-1:0] rf_wdata_value;
-  logic                       rf_wdata_double;
+  logic             [XLEN-1:0] rf_wdata_value;
+  logic                        rf_wdata_double;
   logic [CSR_SLOTS:0][XLEN-1:0] flop_value;
-  logic [CSR_SLOTS:0]         flop_double;
+  logic [CSR_SLOTS:0]           flop_double;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mln_secded_dec u_rf_wdata_dec (
