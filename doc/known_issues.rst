@@ -23,24 +23,16 @@ Layout                                 ``make pnr`` does not exist yet. Routing 
                                        unchecked.
 Routed-netlist equivalence             not run, since there is no routed netlist
 Gate-level test from X                 the synthesized netlist has not been simulated
-Formal proof of the golden file and    the golden file and the scrubber are checked by
-the scrubber                           concurrent assertions in simulation only
+Formal proof of the scrubber           the scrubber is checked by concurrent assertions in
+                                       simulation only
 =====================================  ============================================================
 
 2  Failing Tests
 ================
 
-The tests below fail today and are listed in ``dv/known_fail.list``. The
-runner reports them as known issues and does not fail the run on them.
-
-=================================  ========================================================
-Test                               Reason
-=================================  ========================================================
-``top_golden_writeback``,          A restore corrects golden words on their way to the
-``top_golden_writeback_full``      cores but does not write them back, so a single-bit
-                                   error is reported again by every restore, and in the
-                                   full build by later sweeps of the scrubber.
-=================================  ========================================================
+No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
+empty. The runner reads that file, reports the tests listed in it as known
+issues and does not fail the run on them.
 
 3  Missed Targets
 =================
@@ -85,17 +77,19 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            a restart took up to 116 cycles in that test and 139 in an
                                            earlier program test, so the time a pair is out of service
                                            depends on the write traffic of the other pairs.
-Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
-                                           word stays until a commit rewrites the word, and every restore
-                                           reports it again.
-Golden register words under commits        In the full build a scrub write-back to a golden register word
-                                           is dropped when a commit writes the register file two cycles
-                                           after the read. A core that writes a register in nearly every
-                                           cycle keeps such a word uncorrected, and each sweep reports it
-                                           again (``top_golden_writeback_full`` saw four reports of one
-                                           f register word).
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
+Bounded golden file proofs                 ``golden_stream.sby`` and ``golden_value.sby`` are bounded at
+                                           depths 20 and 11 at reduced sizes, with two-valued data, and
+                                           the value proof allows one upset in a trace. K-induction was
+                                           not tried with helper invariants. A fault that needs a longer
+                                           trace, such as a fold of the count followed by a restore, is
+                                           found only by the simulation checker.
+Golden register write-back slot            One register write-back can wait for the register file's write
+                                           port at a time. A second one that loses the port while the
+                                           first waits is dropped, and the next scrub read of its word
+                                           reports the error again. A core that writes a register in every
+                                           cycle keeps a waiting write-back from landing until it stops.
 Scrub sweep bound                          The bound's allowance of one cycle for each cache scrub event
                                            holds because the cache refuses a scrub read only while one of
                                            its findings is queued. This is a property of the cache, not a
