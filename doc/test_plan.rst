@@ -155,8 +155,6 @@ Test                                Checks                                      
                                     behind held write responses, eight taken and the ninth
                                     waiting with its record held back, a shadow fault on the
                                     waiting store, the eight written once in the first run
-``pair_replay_slot_pc``             two-record instruction whose final record goes with a      planned
-                                    device load, slot PC equals the load's (counterexample 5)
 ``arbiter_random``                  random requests, weights and takes against a model, from   exists
                                     a random initial state
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists
@@ -271,8 +269,8 @@ Test                                      Checks                                
                                           answered with the error flag, no token. The replay from
                                           the slot (counterexample 3) is added in the rollback
                                           build.
-``top_r6_storm``                          R6 under rule L1: no pair prefetches before one of its    exists
-                                          own fills ended clean, and every victim fill within 48
+``top_r6_storm``,                         R6 under rule L1: no pair prefetches before one of its    exists
+``top_r6_storm_full``                     own fills ended clean, and every victim fill within 48
                                           cycles. The original premise, eight slots within three
                                           cycles, cannot occur at cold start since L1.
 ``top_s2_device_prefetch``                S2, code in the last line below the device region. A      exists
@@ -282,10 +280,15 @@ Test                                      Checks                                
 ``top_s6_tag_parity_token``               S6, one error refetch and one token per invalidated set   exists
 ``top_target_hit_latency``                target of 3 cycles at one fetch per cycle                 exists
 ``top_target_corrected_32``               target of 32 cycles                                       exists
-``top_target_storm``,                     targets of 90% and 48 cycles, in the base and full        exists
-``top_target_storm_full``                 builds
-``top_first_cycle_after_reset``           an access on every port in the first cycle after each     planned
-                                          reset
+``top_target_storm``,                     targets of 90% and 48 cycles, in the base, full and       exists
+``top_target_storm_full``,                rollback builds
+``top_target_storm_rollback``
+``top_first_cycle_after_reset``,          in each build, a block reset, a software pair reset and   exists
+``top_first_cycle_after_reset_rollback``  a mismatch of one pair. The first cycle out of block
+``top_first_cycle_after_reset_scrubber``  reset takes an APB access with no wait state and has
+``top_first_cycle_after_reset_full``      RREADY and BREADY high. The first cycle of every RUN
+                                          takes the main core's fetch with ``data_ready`` high,
+                                          and an APB access starts in it.
 ``top_second_error_drain``,               corner case 4 in the base build: a second mismatch, or a  exists
 ``top_second_error_drain_fill``           fill that fails on its first beat, while the pair drains
                                           after a mismatch. One ``EVT_MISMATCH``, one restart, the
@@ -346,6 +349,16 @@ Test                                      Checks                                
                                           and the rollback restores the state before the waiting
                                           store, which is then written once. The base build reruns
                                           the program and writes every store once more.
+``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
+``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
+``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
+``top_mismatch_storm_busy_full``,         run programs. On plain L2 timing each victim keeps 90%
+``top_mismatch_storm_busy_device``,       of its throughput and every fill within 48 cycles.
+``top_mismatch_storm_busy_stores_full``   Under random backpressure the victims run their programs
+                                          to the end against their commit logs, with no event.
+                                          The last two run the storm on the device and store
+                                          programs (``+STORM_PROGRAM``), with faults on every
+                                          channel.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
@@ -460,6 +473,29 @@ Run                     Checks                                                  
                         committed value of its word, every restored word, the
                         count included, equals the last committed value of its
                         target, and the rules of ``golden_stream.sby`` hold
+``pair_ctrl.sby``       rollback build controller with its inputs free, but the     induction, 8   exists
+                        golden stream, which ends by cycle 84 of RESTORE: a
+                        mismatch drain ends in HELD exactly at the fourth mismatch
+                        with fewer than K commits in RUN between them (against a
+                        reference count), or with the golden state unusable or a
+                        replay slot fault, and every other drain end follows the
+                        transition table, a golden double error in RESTORE ends it
+                        in HELD, HELD and FENCED release and command nothing and
+                        are left only by a software pair reset, RESTORE lasts at
+                        most 85 cycles and ends in RUN or HELD unless a software
+                        pair reset cuts it
+``pair_held.sby``       rollback build pair with the outputs of the cache and the   induction, 12  exists
+                        golden file free: in HELD and FENCED no read request, no
+                        write, both cores in reset with closed ports, no restore
+                        word to the main core
+``scrubber.sby``        full build scrubber at 4 rows and 3 golden words: a sweep   induction, 8   exists
+                        ends within 4 x (N + 1) + 3 + 5 cycles plus its delay
+                        cycles (section 9.1) for any N from 1, any fetch traffic,
+                        clears, pauses and golden acknowledges, and the golden
+                        request rises exactly when the scan opens. The cache is
+                        assumed to refuse a forced read only with a scrub event in
+                        the next cycle, which the scrubber checker asserts.
+``scrubber_rows.sby``   the same in the scrubber build, with the bound 4 x (N + 1)  induction, 8   exists
 ``message.m``           replay, store release and ordering at message level         full search    exists
 ``pipeline.m``          compare, commit and store pipeline, cycle by cycle          full search    exists
 ======================  ==========================================================  =============  ======
@@ -520,8 +556,8 @@ No.  Counterexample                  Stimulus and expected result               
 4    trap at the load's PC frees     device load issued, mismatch on its record,       ``top_rbreview_s4_trap_at_load``
      the slot                        fetch error at the load's PC after the restore.
                                      The pair ends in HELD with one bus read.
-5    slot records a stale PC         two-record instruction whose final record goes    ``pair_replay_slot_pc`` (planned),
-                                     with a device load, older stores answered at      ``top_rbreview_replay_multi_record``
+5    slot records a stale PC         two-record instruction whose final record goes    ``top_rbreview_replay_multi_record``
+                                     with a device load, older stores answered at
                                      once. The slot holds the load's PC, and a
                                      mismatch before the load's record commits gives
                                      one bus read.
@@ -533,6 +569,10 @@ No.  Counterexample                  Stimulus and expected result               
      short reset                     one ``EVT_MISMATCH`` per injected fault, and the  ``top_mismatch_restart_clean``
                                      pair runs on.
 ===  ==============================  ================================================  ========================================
+
+Counterexample 5 is a fault in how the pair feeds the compared record to the
+replay slot. The pair testbench is built without the golden file and cannot
+roll back, so the case is tested at the top only.
 
 7  Known Issues
 ===============
@@ -583,4 +623,119 @@ C17   overdraw in RUN, in the drain of a mismatch and in the drain of a software
       reset, and a software pair reset, a mismatch and an overdraw in one cycle
 C18   bucket depth lowered to the spent count or below and raised back, and a take while
       the lowered depth leaves no token
+C19   a restore cut by a golden double error
+C20   a mismatch drain that ends in HELD with the retry count at its limit
+C21   a retry count cleared in RUN by the retry window
+C22   a device load answered from the replay slot
+C23   a golden scrub write-back cancelled by a commit to its word
+C24   a golden double error found by a sweep
 ====  ==================================================================================
+
+9  Netlist Tests and Equivalence
+================================
+
+The equivalence checker proves each routed netlist of the unit-by-unit layout
+and the synthesized netlist of the full top equal to the RTL. The reference
+is read from ``rtl/mln_dcls_top.f`` with the macro define and the parameters
+of the synthesis run, and the macros are compared at their pins. Only a
+completed proof passes. A difference, no answer within the budget of 1800 s,
+or a missing netlist fails the target.
+
+The synthesized netlist of the full top (default parameters) also runs three
+top-level tests in the simulator with the PDK's cell models, without timing.
+Every flop and memory starts at x, since the simulation is four-state and no
+random start state is set. The fake SRAM and register-file macros are
+simulated by the models in ``dv/gate/``, which hold the read data while the
+macro is idle or writes, as the RAM wrappers expect. The testbench of
+``dv/top`` is reused with ``MLN_TB_NO_BACKDOOR`` and without the bound
+checkers, so the tests drive and observe the ports only, and check the retire
+stream, the AXI traffic and the registers against the reference model as in
+the RTL runs. A check of the wrapper in ``dv/gate/`` fails a run when a
+control output is unknown in any cycle after the block reset ends. It covers
+``rst_n``, ``fetch_ready``, ``data_ready``, ``irq_defer`` and the response and
+restore valids of every core, the trace valids, AW, W and AR valid, B and R
+ready, PREADY, PSLVERR, ``irq_error_o`` and ``irq_fatal_o``.
+
+The table below lists the runs.
+
+=============================  ======================================================  ===============  ======
+Run                            Checks                                                  Target           Status
+=============================  ======================================================  ===============  ======
+equivalence of each routed     routed netlist of each layout run equals its RTL unit   ``make equiv``   exists
+unit
+equivalence of the top         synthesized netlist of the full top equals the RTL,     ``make           exists
+                               with the control rule off, and every clock and clear    equiv-top``
+                               pin is reached through buffers and inverters only
+netlist ``program_all``        the four programs on the four pairs (seed 5), and the   ``make gate``    exists
+                               x check
+netlist ``rollback_programs``  the four programs with shadow faults and rollbacks      ``make gate``    exists
+                               (seed 44), and the x check
+netlist ``reset_pair``         a software reset of pair 2 in mid-program (seed 10),    ``make gate``    exists
+                               and the x check
+netlist without reset          the netlist's reset is held released from time zero,    ``make gate``    exists
+                               and the x check must report unknown outputs, so the
+                               check can fail
+=============================  ======================================================  ===============  ======
+
+9.1  Results
+------------
+
+The table below gives the results of this release. Run times are wall-clock
+times on the shared eight-core machine under load, with two threads for each
+proof, and vary by a factor of two between runs.
+
+=============================  =======================  ==============  ========  =====================================
+Run                            Netlist                  Cells           Run time  Result
+=============================  =======================  ==============  ========  =====================================
+equivalence of the top         full top, synthesized    193,328 and 72  574 s     proved, control rule off, every clock
+                                                        macros                    and clear pin traced
+equivalence, routed            ``mln_fill_arbiter``     2,495           3 s       proved
+equivalence, routed            ``mln_axi_master``       4,747           3 s       proved
+equivalence, routed            ``mln_fault_unit``       20,035          13 s      proved
+equivalence, routed            ``mln_scrubber``         580             2 s       proved
+equivalence, routed            ``mln_pair_ctrl``        679             1 s       proved
+equivalence, routed            ``mln_commit_queue``     6,933           3 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
+equivalence, routed            ``mln_store_buffer``     8,885           7 s       proved
+equivalence, routed            ``mln_golden_file``      14,363          14 s      proved
+                                                        and 2 macros
+equivalence, routed            ``mln_icache``           32,684          18 s      proved
+                                                        and 16 macros
+netlist ``program_all``        full top, synthesized    193,328 and 72  43 s      passed, 42,096 cycles, 42,230 checked
+                                                        macros                    for unknown outputs
+netlist ``rollback_programs``  as above                 as above        38 s      passed, 34 rollbacks, 43,796 cycles
+                                                                                  checked
+netlist ``reset_pair``         as above                 as above        56 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        15 s      passed, unknown outputs reported in
+                                                                                  all 1,993 cycles checked
+=============================  =======================  ==============  ========  =====================================
+
+The routed netlists are those of the ten layout runs of this release, made
+from the same RTL. The proofs do not depend on timing, so they also hold for
+the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``). The
+logic of ``mln_pair`` and of the top outside these units (the shadow delay
+lines, the port gating and the reset synchronizer) is in no layout run, and
+only the proof of the synthesized top covers it.
+
+The full top's proof runs with the control rule off. Its reset synchronizer
+keeps three equal copies of the last stage (``mln_reset_sync``), and the
+checker finds no partner of its own for the flop that drives the clears, so it
+stops with no answer when the rule is on. Pulses on the clears of the top are
+therefore not checked by that proof. In their place, ``make equiv-top`` traces
+every clock and clear pin of the netlist back through buffers and inverters
+(``scripts/netlist_controls.py``) and fails unless each clock pin reaches
+``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
+only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
+22,658 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+rest are tied. The unit proofs keep the rule, since no unit holds the
+synchronizer.
+
+Two probes showed that these checks can fail. An inverter at a trace output
+of the top's netlist replaced by a buffer made ``program_all`` fail on its
+first verified record, and an AND gate of the routed ``mln_scrubber`` replaced
+by an OR gate made its proof end with exit 1 (not equivalent). The probes were
+run by hand and are not part of the targets.
+
+``make gate`` takes about five minutes with the synthesis run of the top, so
+it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
+part of it either.

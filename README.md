@@ -67,6 +67,7 @@ synthesized.
 | `doc/test_plan.rst` | tests, cover points and their status |
 | `doc/known_issues.rst` | missed targets, steps not run and weaknesses |
 | `syn/README.rst` | synthesis constraints, how synthesis is run and its results |
+| `layout/README.rst` | unit layout runs on ASAP7, their budgets, settings and results |
 | `dv/top/README.rst` | top-level testbench, programs and commit logs |
 | `mutants/README.rst` | the table of deliberate test bugs |
 | `tools/README.rst` | the simulator, synthesis and layout tools, their versions and the step each runs |
@@ -88,6 +89,9 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, one model per build |
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis at the slow corner and 575 MHz |
+| `make pnr` | layout of every unit at 575 MHz, setup at the slow and hold at the fast corner; too long for `make ci` and not part of it |
+| `make equiv` | every routed netlist of the layout proved equal to its RTL unit, and `make equiv-top` the synthesized full top |
+| `make gate` | the synthesized full top runs three top-level tests in the simulator from x, with every control output checked for known values after reset |
 
 The expected commit logs of the test programs come from QEMU's RISC-V
 user-mode emulator (`qemu-riscv64`, Debian package `qemu-user`), because Spike
@@ -114,9 +118,12 @@ that produced it; the targets are the requirements' figures.
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached | `make coverage` |
 | Mutants | every one caught, at most two waived | 34 rows in the run: 32 killed, 2 equivalent mutants waived with reasons; 6 rows left the run because RTL changes rewrote their lines | `make mutants` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass, and the cache misses by 14.0 ps (setup) and 43.4 ps (hold) and the scrubber by 18.2 ps (setup). Every net is routed with no DRC violation in all ten. The figures of each run are in `layout/README.rst` | `make pnr` |
+| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | proved for all ten unit runs, 1 to 18 s each | `make equiv` |
+| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 193,328 cells, 574 s | `make equiv-top` |
+| Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles | `make gate` |
 
-Layout (`make pnr`), equivalence of a routed netlist and a gate-level test
-from X were not run.
+The units are laid out one by one, and the assembled top is not laid out.
 
 ## Known issues
 
@@ -125,8 +132,12 @@ from X were not run.
 - The full build misses 575 MHz in synthesis at the slow corner (worst setup
   slack -28.5 ps, `make synth`), and thousands of endpoints hold less than 10%
   of the period. Two rounds of RTL changes did not close it.
-- Layout (`make pnr`), routed-netlist equivalence and the gate-level test from
-  X have not been run, so the block is not ready for tape-out.
+- Two of the ten unit layouts miss 575 MHz after routing: the cache by
+  14.0 ps (setup) and 43.4 ps (hold), the scrubber by 18.2 ps (setup)
+  (`make pnr`). The assembled top is not laid out.
+- The full top's equivalence proof runs with the checker's control rule off.
+  The netlist tests run without timing and with macro models written for
+  them.
 - The golden file and the scrubber have concurrent assertions in simulation
   but no formal proof.
 - The victim fill latency in the storm meets 48 cycles with no margin on some
