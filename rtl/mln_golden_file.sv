@@ -449,7 +449,7 @@ module mln_golden_file
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_cut_q <= 1'b0;
-    end else if (!ctrl_golden_restore_i || init_start) begin
+    end else if (init_start || !ctrl_golden_restore_i) begin
       stream_cut_q <= 1'b0;
     end else if (stream_stop) begin
       stream_cut_q <= 1'b1;
