@@ -58,10 +58,11 @@ bind mln_store_buffer mln_store_buffer_cover u_store_buffer_cover (
 );
 
 bind mln_golden_file mln_golden_file_cover u_golden_file_cover (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .scrub_wb_valid_q (scrub_wb_valid_q),
-    .scrub_wb_cancel_q(scrub_wb_cancel_q)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wb_valid_q (wb_valid_q),
+    .wb_cancel_q(wb_cancel_q),
+    .wb_stream_q(wb_stream_q)
 );
 
 bind mln_scrubber mln_scrubber_cover u_scrubber_cover (

@@ -6,8 +6,9 @@
 module mln_golden_file_cover (
     input logic clk_i,
     input logic rst_ni,
-    input logic scrub_wb_valid_q,
-    input logic scrub_wb_cancel_q
+    input logic wb_valid_q,
+    input logic wb_cancel_q,
+    input logic wb_stream_q
 );
 
   // ==========================================================================
@@ -16,7 +17,7 @@ module mln_golden_file_cover (
 
   // verilog_format: off
   c23_scrub_write_back_cancelled :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) scrub_wb_valid_q && scrub_wb_cancel_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_q && wb_cancel_q && !wb_stream_q);
   // verilog_format: on
 
 endmodule
