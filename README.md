@@ -112,11 +112,12 @@ that produced it; the targets are the requirements' figures.
 | Victim throughput in the pair 0 error storm | at least 90% of quiet | 99.0% or more | `make test` (`top_target_storm`) |
 | Victim fill latency in the storm | within 48 cycles | at most 37 cycles at cold start and 48 after pair 0's first error, over six seeds | `make test` (`top_target_storm`, `top_r6_storm`) |
 | Grant bound | within four fills | proved by k-induction for any weights 1 to 4 | `make formal`, `make test` (`arbiter_r7`) |
-| Scrub sweep, fetch port busy every cycle | 256 x (N + 1) + 81 plus pipeline depth | 512 and 16,640 cycles at N = 1 and 64 in the scrubber build, 598 and 16,726 in the full build, equal to the bound | `make test` (`scrubber_busy`, `top_scrub_sweep_busy`) |
+| Scrub sweep, fetch port busy every cycle | 256 x (N + 1) + 81 plus pipeline depth | 512 and 16,640 cycles at N = 1 and 64 in the scrubber build, 598 and 16,726 in the full build, equal to the bound; the bound proved by k-induction at 4 rows and 3 golden words for any N from 1 and any fetch traffic | `make test` (`scrubber_busy`, `top_scrub_sweep_busy`), `make formal` |
+| Retry limit, HELD and FENCED | the fourth mismatch without K commits between retries, or a golden double error in RESTORE, ends in HELD; a pair in HELD or FENCED issues nothing and keeps both cores in reset; RESTORE ends in RUN or HELD | proved by k-induction in the rollback build, RESTORE at most 85 cycles when the golden file ends its stream by cycle 84 | `make formal` |
 | SECDED and parity trees | equal to a bit-serial reference; every single flip corrected, every double flip flagged | proved for every input | `make formal` |
 | No unverified store on AW or W; a fenced pair issues nothing new | always | proved by induction in the base and rollback builds | `make formal` |
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
-| Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached | `make coverage` |
+| Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached; the six added since (C19 to C24) reached in a run of only the tests that hit them | `make coverage` |
 | Mutants | every one caught, at most two waived | 34 rows in the run: 32 killed, 2 equivalent mutants waived with reasons; 6 rows left the run because RTL changes rewrote their lines | `make mutants` |
 | Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass, and the cache misses by 14.0 ps (setup) and 43.4 ps (hold) and the scrubber by 18.2 ps (setup). Every net is routed with no DRC violation in all ten. The figures of each run are in `layout/README.rst` | `make pnr` |
 | Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | proved for all ten unit runs, 1 to 18 s each | `make equiv` |
@@ -138,8 +139,9 @@ The units are laid out one by one, and the assembled top is not laid out.
 - The full top's equivalence proof runs with the checker's control rule off.
   The netlist tests run without timing and with macro models written for
   them.
-- The golden file and the scrubber have concurrent assertions in simulation
-  but no formal proof.
+- The golden file has concurrent assertions in simulation but no formal
+  proof. The scrubber's sweep bound is proved at 4 rows and 3 golden words,
+  not at the shipped size.
 - The victim fill latency in the storm meets 48 cycles with no margin on some
   seeds. Under random backpressure the restart meets 120 cycles because the
   waits of verified stores behind other pairs' writes count as AXI drain.
