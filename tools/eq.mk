@@ -14,7 +14,7 @@ EQ_BUDGET_S ?= 1800
 # Units of the layout, one run each
 EQ_UNITS    ?= $(PNR_UNITS)
 
-# routed: the netlists of the layout runs; synth: own synthesis of each unit
+# routed takes the netlists of the layout runs, synth a synthesis run of its own
 EQ_SOURCE   ?= routed
 
 # Routed netlist and synthesis stages of one layout run
@@ -42,7 +42,7 @@ eq_stages    = $(if $(filter synth,$(EQ_SOURCE)),$(EQ_SYN_DIR)/$(1).stages,$(cal
 # Synthesis with stages, same script and constraints as make synth
 # ----------------------------------------------------------------------------
 
-# The slack is not judged here; make synth does that.
+# The slack is judged by make synth, not here
 $(EQ_SYN_DIR)/%.v: $(EQ_SOURCES) $(EQ_LIST) $(SYN_SDC) $(SYN_SCRIPT)
 	@mkdir -p $(EQ_SYN_DIR)
 	@rm -f $@
@@ -78,7 +78,7 @@ equiv-%:
 	@if [ "$(EQ_SOURCE)" = synth ]; then $(MAKE) --no-print-directory $(EQ_SYN_DIR)/$*.v; fi
 	@echo "equivalence of $* ($(EQ_SOURCE)), files in $(EQ_DIR)/$*"
 	@SYN_BIN=$(SYN_BIN) EQ_BIN=$(EQ_BIN) EQ_THREADS=$(EQ_THREADS) EQ_BUDGET_S=$(EQ_BUDGET_S) \
-	  EQ_PARAMS="$(call EQ_PARAMS,$*)" EQ_CONTROL_RULE=$(or $(EQ_CONTROL_RULE_$*),on) \
+	  EQ_PARAMS="$(call EQ_PARAMS,$*)" EQ_CONTROL_RULE=$(or $(EQ_CONTROL_RULE_$*),on) EQ_LABEL=$(EQ_SOURCE) \
 	  bash $(EQ_SCRIPT) $* $(EQ_LIST) $(call eq_netlist,$*) $(call eq_stages,$*) $(EQ_DIR)/$*
 
 # The including makefile keeps its own default goal

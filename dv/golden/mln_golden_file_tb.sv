@@ -129,6 +129,23 @@ module mln_golden_file_tb;
     ref_delta_reported   = 1'b0;
   endfunction
 
+  // A write-back rewrites the base and the delta of the count separately
+  function automatic void ref_write_back(input int target);
+    if (target != int'(COUNT_TARGET)) begin
+      ref_clear_flips(target);
+      return;
+    end
+    if (ref_flips[COUNT_TARGET] == 1) begin
+      ref_clear_flips(COUNT_TARGET);
+      ref_base_reported = 1'b0;
+    end
+    if (ref_delta_flips == 1) begin
+      ref_delta_syndrome = '0;
+      ref_delta_flips    = 0;
+      ref_delta_reported = 1'b0;
+    end
+  endfunction
+
   function automatic void ref_clear_flips(input int target);
     ref_syndrome[target] = '0;
     ref_flips[target]    = 0;
@@ -281,18 +298,6 @@ module mln_golden_file_tb;
     end
   endtask
 
-  task automatic flip(input int target, input int position);
-    u_dut.backdoor_flip(target, position);
-    ref_syndrome[target] ^= REF_H[position];
-    ref_flips[target]++;
-  endtask
-
-  task automatic flip_delta(input int position);
-    u_dut.backdoor_flip_delta(position);
-    ref_delta_syndrome ^= DELTA_H[position];
-    ref_delta_flips++;
-  endtask
-
   function automatic int random_target(input int kind);
     case (kind)
       0:       return $urandom_range(1, 63);
@@ -301,6 +306,87 @@ module mln_golden_file_tb;
       default: return int'(COUNT_TARGET);
     endcase
   endfunction
+
+  // ==========================================================================
+  // Bit flips
+  // ==========================================================================
+
+  // A flop word is forced to its flipped value at a falling edge and released
+  // at once. It keeps that value until its next write, and a write at the
+  // following rising edge is not lost. Register file rows use the backdoor of
+  // the array model.
+  logic [ECC_CODE_W-1:0]   flip_code;
+  logic [DELTA_CODE_W-1:0] flip_delta_code;
+
+  task automatic flip_stored(input int target, input int position);
+    if (target < 0 || target >= int'(GOLDEN_WORDS) || position < 0 || position >= int'(ECC_CODE_W)) begin
+      $fatal(1, "flip_stored(%0d, %0d) outside %0d words of %0d bits", target, position,
+             GOLDEN_WORDS, ECC_CODE_W);
+    end
+    @(negedge clk);
+    if (target == 0) begin
+      flip_code           = u_dut.pc_code_q;
+      flip_code[position] = ~flip_code[position];
+      force u_dut.pc_code_q = flip_code;
+      release u_dut.pc_code_q;
+    end else if (target < int'(RESTORE_CSR_BASE)) begin
+      u_dut.u_rf.backdoor_flip(target, position);
+    end else if (target < int'(COUNT_TARGET)) begin
+      flip_code           = u_dut.csr_code_q[target-int'(RESTORE_CSR_BASE)];
+      flip_code[position] = ~flip_code[position];
+      flip_csr(target - int'(RESTORE_CSR_BASE));
+    end else begin
+      flip_code           = u_dut.u_count.base_code_q;
+      flip_code[position] = ~flip_code[position];
+      force u_dut.u_count.base_code_q = flip_code;
+      release u_dut.u_count.base_code_q;
+    end
+  endtask
+
+  // Forces take a constant index
+  task automatic flip_csr(input int slot);
+    case (slot)
+      0:  begin force u_dut.csr_code_q[0] = flip_code;  release u_dut.csr_code_q[0];  end
+      1:  begin force u_dut.csr_code_q[1] = flip_code;  release u_dut.csr_code_q[1];  end
+      2:  begin force u_dut.csr_code_q[2] = flip_code;  release u_dut.csr_code_q[2];  end
+      3:  begin force u_dut.csr_code_q[3] = flip_code;  release u_dut.csr_code_q[3];  end
+      4:  begin force u_dut.csr_code_q[4] = flip_code;  release u_dut.csr_code_q[4];  end
+      5:  begin force u_dut.csr_code_q[5] = flip_code;  release u_dut.csr_code_q[5];  end
+      6:  begin force u_dut.csr_code_q[6] = flip_code;  release u_dut.csr_code_q[6];  end
+      7:  begin force u_dut.csr_code_q[7] = flip_code;  release u_dut.csr_code_q[7];  end
+      8:  begin force u_dut.csr_code_q[8] = flip_code;  release u_dut.csr_code_q[8];  end
+      9:  begin force u_dut.csr_code_q[9] = flip_code;  release u_dut.csr_code_q[9];  end
+      10: begin force u_dut.csr_code_q[10] = flip_code; release u_dut.csr_code_q[10]; end
+      11: begin force u_dut.csr_code_q[11] = flip_code; release u_dut.csr_code_q[11]; end
+      12: begin force u_dut.csr_code_q[12] = flip_code; release u_dut.csr_code_q[12]; end
+      13: begin force u_dut.csr_code_q[13] = flip_code; release u_dut.csr_code_q[13]; end
+      14: begin force u_dut.csr_code_q[14] = flip_code; release u_dut.csr_code_q[14]; end
+      default: begin force u_dut.csr_code_q[15] = flip_code; release u_dut.csr_code_q[15]; end
+    endcase
+  endtask
+
+  task automatic flip_stored_delta(input int position);
+    if (position < 0 || position >= int'(DELTA_CODE_W)) begin
+      $fatal(1, "flip_stored_delta(%0d) outside %0d bits", position, DELTA_CODE_W);
+    end
+    @(negedge clk);
+    flip_delta_code           = u_dut.u_count.delta_code_q;
+    flip_delta_code[position] = ~flip_delta_code[position];
+    force u_dut.u_count.delta_code_q = flip_delta_code;
+    release u_dut.u_count.delta_code_q;
+  endtask
+
+  task automatic flip(input int target, input int position);
+    flip_stored(target, position);
+    ref_syndrome[target] ^= REF_H[position];
+    ref_flips[target]++;
+  endtask
+
+  task automatic flip_delta(input int position);
+    flip_stored_delta(position);
+    ref_delta_syndrome ^= DELTA_H[position];
+    ref_delta_flips++;
+  endtask
 
   // ==========================================================================
   // Output monitor
@@ -445,6 +531,11 @@ module mln_golden_file_tb;
       end
     end
     if (expected_words == int'(GOLDEN_WORDS) || stop_target == int'(COUNT_TARGET)) ref_count_read();
+
+    // Every word reported with a single error was written back
+    for (int target = 0; target < expected_words; target++) begin
+      if (expected_syndrome(target) != '0 && !expected_double(target)) ref_write_back(target);
+    end
   endtask
 
   // ==========================================================================
@@ -607,9 +698,9 @@ module mln_golden_file_tb;
     change = value ^ (ref_word[COUNT_TARGET] - XLEN'(ref_count_since_fold));
     for (int position = 0; position < int'(XLEN); position++) begin
       if (change[position]) begin
-        u_dut.backdoor_flip(int'(COUNT_TARGET), position);
+        flip_stored(int'(COUNT_TARGET), position);
         for (int check = 0; check < int'(ECC_CHECK_W); check++) begin
-          if (REF_H[position][check]) u_dut.backdoor_flip(int'(COUNT_TARGET), int'(ECC_DATA_W) + check);
+          if (REF_H[position][check]) flip_stored(int'(COUNT_TARGET), int'(ECC_DATA_W) + check);
         end
       end
     end
@@ -680,15 +771,19 @@ module mln_golden_file_tb;
                % (kind == 4 ? DELTA_CODE_W : ECC_CODE_W);
         target = kind == 4 ? int'(COUNT_TARGET) : random_target(kind);
 
+        // The restore reports the single error and writes the word back, so
+        // the next restore finds it clean
         if (kind == 4) flip_delta(first);
         else flip(target, first);
         restore_check(0);
+        restore_check(0);
 
         // Records across several folds leave a count error in place
+        if (kind == 4) flip_delta(first);
+        else flip(target, first);
         if (repeat_index == 2) begin
           commit_burst(40, 20);
           idle(10);
-          restore_check(0);
         end
 
         if (kind == 4) flip_delta(second);
@@ -823,10 +918,11 @@ module mln_golden_file_tb;
         if (target == int'(COUNT_TARGET)) ref_count_read();
         if (offset >= 0) ref_commit(record);
 
-        // A record presented two cycles after the acknowledge writes after the
-        // write-back. Otherwise the count record cancels the write-back, and
-        // the base flip stays.
-        if (kind != 3 || offset == 2) ref_clear_flips(target);
+        // A count record presented before the acknowledge or with it counts in
+        // the read or check cycle and cancels the write-back, so the base flip
+        // stays. A later one counts in the write-back cycle or after it, and
+        // only rewrites the delta.
+        if (kind != 3 || offset >= 1) ref_clear_flips(target);
         restore_check(0);
         ref_clear_flips(target);
         pulse_init();
@@ -835,23 +931,25 @@ module mln_golden_file_tb;
     end
   endtask
 
-  // A commit to another register in the write-back cycle keeps the port, and
-  // the write-back is dropped
+  // A commit to another register in the write-back cycle keeps the port. The
+  // write-back waits for a cycle without a register write, unless a commit to
+  // its own register comes first.
   task automatic test_scrub_port();
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 16; round++) begin
       int          target;
       int          other;
       int unsigned ack_cycle;
-      mln_retire_t record;
+      int unsigned busy;
+      bit          own;
       logic [ECC_CHECK_W-1:0] syndrome;
 
       commit_burst(20, 10);
       idle(8);
       target = random_target(0);
-      other  = 1 + (target + $urandom_range(0, 61)) % 63;
+      busy   = $urandom_range(1, 6);
+      own    = round % 4 == 3;
       flip(target, $urandom_range(0, ECC_CODE_W - 1));
       syndrome = ref_syndrome[target];
-      record   = record_for(other);
 
       seen_events.delete();
       @(posedge clk);
@@ -864,18 +962,25 @@ module mln_golden_file_tb;
       @(posedge clk);
       #1;
       scrub_req = '0;
-      commit    = record;
-      @(posedge clk);
-      #1;
-      commit = '0;
-      ref_commit(record);
-      expect_finding(target, ack_cycle, syndrome, 1'b0);
-      restore_check(0);
 
-      // A second scrub finds the same error and now writes it back
-      scrub(target, ack_cycle);
+      // Register records from the write-back cycle on, the last one for the
+      // scrubbed register in some rounds
+      for (int step = 0; step < int'(busy); step++) begin
+        mln_retire_t record;
+        other  = 1 + (target + $urandom_range(0, 61)) % 63;
+        record = record_for(own && step == int'(busy) - 1 ? target : other);
+        commit = record;
+        @(posedge clk);
+        #1;
+        ref_commit(record);
+      end
+      commit = '0;
       expect_finding(target, ack_cycle, syndrome, 1'b0);
       ref_clear_flips(target);
+
+      // The word is clean for the next scrub, and holds its last commit
+      scrub(target, ack_cycle);
+      expect_finding(target, ack_cycle, '0, 1'b0);
       restore_check(0);
     end
   endtask

@@ -26,9 +26,19 @@ module mln_icache_props
     input logic                  [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
     input logic                  [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                   valid_upd_q,
+    input mln_icache_valid_upd_t                                   scrub_upd_q,
     input mln_icache_plru_upd_t                                    plru_upd_q,
     input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_valid_upd,
-    input logic                                                    scrub_overflow
+    input mln_icache_valid_upd_t [ FILL_SLOTS-1:0]                 fill_upd_q,
+    input logic                                                    scrub_overflow,
+    input logic                                                    scrub_held_q,
+    input logic                                                    scrub_ready_q,
+    input logic                  [ FIND_CNT_W-1:0]                 scrub_count_q,
+    input logic                                                    scrub_queued_q,
+    input logic                                                    scrub_full_q,
+    input logic                                                    scrub_f2_valid_q,
+    input logic                                                    scrub_f3_valid_q,
+    input logic                                                    scrub_f4_valid_q
 );
 
   logic                   kill;
@@ -68,7 +78,14 @@ module mln_icache_props
   logic [CACHE_WAYS-1:0] f3_valid_seen;
   logic [    PLRU_W-1:0] f3_plru_seen;
 
-  assign f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+  always_comb begin
+    f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+    f3_valid_seen &= ~upd_ways(scrub_upd_q, pipe_f3_set);
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      f3_valid_seen |= upd_ways(fill_upd_q[s], pipe_f3_set);
+    end
+  end
+
   assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
       plru_upd_q.bits : plru_q[pipe_f3_set];
 
@@ -95,7 +112,13 @@ module mln_icache_props
       end
     end
 
-    assign line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+    always_comb begin
+      line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+      line_set_valid &= ~upd_ways(scrub_upd_q, line_set_q);
+      for (int unsigned k = 0; k < FILL_SLOTS; k++) begin
+        line_set_valid |= upd_ways(fill_upd_q[k], line_set_q);
+      end
+    end
 
     a_line_valid_after_fill :
     assert property (@(posedge clk_i)
@@ -126,6 +149,23 @@ module mln_icache_props
   a_wait_holds_oldest :
   assert property (@(posedge clk_i)
     !rst_ni || replay_wait == WAIT_NONE || (replay_issued == '0 && replay_count != '0));
+
+  // Scrub findings: the queue flags follow the count, and a read is taken
+  // only with room for it and every read ahead of it
+  a_scrub_queue_flags :
+  assert property (@(posedge clk_i)
+    !rst_ni || (scrub_count_q <= FIND_CNT_W'(FIND_DEPTH) && scrub_queued_q == (scrub_count_q != '0)
+        && scrub_full_q == (scrub_count_q == FIND_CNT_W'(FIND_DEPTH))));
+
+  logic [FIND_CNT_W:0] scrub_claimed;
+
+  assign scrub_claimed = (FIND_CNT_W + 1)'(scrub_count_q) + (FIND_CNT_W + 1)'(scrub_f2_valid_q) +
+      (FIND_CNT_W + 1)'(scrub_f3_valid_q) + (FIND_CNT_W + 1)'(scrub_f4_valid_q) +
+      (FIND_CNT_W + 1)'(scrub_held_q);
+
+  a_scrub_read_room :
+  assert property (@(posedge clk_i)
+    !rst_ni || !scrub_ready_q || scrub_claimed < (FIND_CNT_W + 1)'(FIND_DEPTH));
 
   a_forward_while_waiting :
   assert property (@(posedge clk_i) !(rst_ni && fwd_valid && replay_wait != WAIT_SLOT));
