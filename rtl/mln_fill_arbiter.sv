@@ -356,23 +356,37 @@ module mln_fill_arbiter
   endfunction
 
   // The requests arrive late in the cycle, so the choice is worked out from
-  // the arbiter state for each of the 16 sets of requesting pairs, with the
-  // burst of the pointer pair left or used up. The requests and the burst
-  // compare only select a finished result.
-  logic [1:0][(1 << NUM_PAIRS)-1:0][NUM_PAIRS-1:0] choice_table;
-  logic [           NUM_PAIRS-1:0]                 normal_onehot;
+  // the arbiter state for every set of requesting pairs. Each pair looks up
+  // its own bit by the requests of the three others, which keeps the fan-out
+  // of a request low, and its own request only gates the result.
+  localparam int unsigned OTHERS_N = 1 << (NUM_PAIRS - 1);
+
+  logic [NUM_PAIRS-1:0][ OTHERS_N-1:0] choice_table;
+  logic [NUM_PAIRS-1:0][NUM_PAIRS-2:0] others_request;
+  logic [NUM_PAIRS-1:0]                normal_onehot;
 
   always_comb begin
-    for (int unsigned open = 0; open < 2; open++) begin
-      for (int unsigned pattern = 0; pattern < (1 << NUM_PAIRS); pattern++) begin
-        choice_table[open][pattern] = normal_choice(NUM_PAIRS'(pattern), pointer_onehot_q,
-                                                    open != 0, turn_q, slack_order_q,
-                                                    slack_level_q);
+    logic [NUM_PAIRS-1:0] pattern;
+    logic [NUM_PAIRS-1:0] result;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unsigned others = 0; others < OTHERS_N; others++) begin
+        pattern = NUM_PAIRS'(((others >> pair) << (pair + 1)) | (1 << pair)
+                             | (others & ((1 << pair) - 1)));
+        result  = normal_choice(pattern, pointer_onehot_q, burst_left_q, turn_q, slack_order_q,
+                                slack_level_q);
+        choice_table[pair][others] = result[pair];
       end
     end
   end
 
-  assign normal_onehot = choice_table[burst_left_q][normal_request];
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_lookup
+    localparam logic [NUM_PAIRS-1:0] BELOW = NUM_PAIRS'((1 << p) - 1);
+
+    // The other pairs' requests, in order, with this pair's bit taken out
+    assign others_request[p] = (NUM_PAIRS - 1)'((({1'b0, normal_request} >> 1) & ~{1'b0, BELOW})
+                                                | {1'b0, normal_request & BELOW});
+    assign normal_onehot[p] = normal_request[p] && choice_table[p][others_request[p]];
+  end
 
   // ==========================================================================
   // Grant
