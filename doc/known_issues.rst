@@ -157,20 +157,23 @@ Cache flop copies without reset            The cache drives its wide selects (F1
                                            keeps them apart from the flops they copy, and they hold known
                                            values only from the second clock edge in reset. A test from X
                                            must therefore clock the block during reset.
-Read grant path timing                     A read is requested, chosen and granted, and its AR payload and
-                                           the store buffer's issue pointer are loaded, in one cycle, as
-                                           section 7.1 of the specification requires. In ``make synth`` of
-                                           the full build these endpoints held 33.7 ps (pair controller's
-                                           RUN flop to the AR register), 35.1 ps (RUN flop to the store
-                                           buffer), 71.3 ps (arbiter to the store buffer) and 130.3 ps
-                                           (arbiter to the AR register), below the 174 ps margin. The same
-                                           paths moved by more than 100 ps between runs of nearly the same
-                                           RTL. Most of the delay is in the buffer trees behind the RUN
-                                           flop and behind AR ready.
-Event counter timing                       The store buffer's event flop reaches the fault unit's event
-                                           counters with 96.6 to 169.9 ps (16 endpoints), and the record
-                                           queue of one pair holds 25 endpoints at 142.9 ps, in the same
-                                           run.
+Read grant path timing                     A read is requested, chosen and granted, and its AR payload is
+                                           loaded, in one cycle, as section 7.1 of the specification
+                                           requires. In ``make synth`` of the full build 26 endpoints of
+                                           this path, from the pair controller's RUN copy to the AR
+                                           register, hold 119.6 ps, below the 174 ps margin. In the base
+                                           build it is 3 endpoints at 128.5 ps, and 5 from AR ready into
+                                           the arbiter's state at 105.6 ps. These paths moved by more than
+                                           100 ps between runs of nearly the same RTL. Most of their delay
+                                           is in buffer trees behind the request and grant nets.
+Record queue timing                        The fault unit's record queue holds 160 endpoints below the
+                                           margin in ``make synth`` of the full build (worst -26.2 ps, from
+                                           the count of one pair's queue into its entries), and 61 in the
+                                           base build (worst 65.5 ps), where 26 more run from the store
+                                           buffer's event flop into the queue (128.8 ps). The runs just
+                                           before the last change to the queue's write enables gave 31
+                                           endpoints at 79.5 ps in the base build and none in the full
+                                           build.
 APB read word                              PRDATA, PSLVERR and the gate of PRDATA come from the word and
                                            the read flag taken in the setup phase. An access phase that
                                            does not follow a setup phase with the same PADDR and PWRITE,
