@@ -9,7 +9,7 @@ module mln_pair_held_bind;
     .rst_ni        (rst_ni),
     .entry_q       (entry_q),
     .head_q        (head_q),
-    .issue_q       (issue_q),
+    .issue_q       (issue_ptr),
     .verify_q      (verify_q),
     .tail_q        (tail_q),
     .load_busy_q   (load_busy_q),
