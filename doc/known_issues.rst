@@ -40,6 +40,13 @@ Test                               Reason
 ``top_golden_writeback_full``      cores but does not write them back, so a single-bit
                                    error is reported again by every restore, and in the
                                    full build by later sweeps of the scrubber.
+``top_scrub_reset_restore``        In the full build, a software pair reset written in
+                                   RESTORE lets the golden file acknowledge a scrub read
+                                   during the restore level or the initialisation that
+                                   follows, which section 6.6.4 forbids. A scrub
+                                   write-back that lands after the initialisation could
+                                   put an old value back into the reset state, which no
+                                   test has shown yet.
 =================================  ========================================================
 
 3  Missed Targets

@@ -356,6 +356,11 @@ Test                                      Checks                                
                                           The last two run the storm on the device and store
                                           programs (``+STORM_PROGRAM``), with faults on every
                                           channel.
+``top_scrub_reset_restore``               full build at N = 1: 24 rollbacks, each cut by a          known issue
+                                          software pair reset at a random word of its restore. No
+                                          scrub read is acknowledged by the golden file during a
+                                          restore or an initialisation (its bound checker), and
+                                          every reset ends in RUN.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
@@ -536,6 +541,8 @@ Test                            Reason
 ``top_golden_writeback``,       the restore does not write corrected golden words back, so every
 ``top_golden_writeback_full``   restore reports a single-bit error again, and in the full build
                                 the scrubber reports a register-file word again on later sweeps
+``top_scrub_reset_restore``     after a software pair reset in RESTORE the golden file takes a
+                                scrub read during the restore level or the initialisation
 ==============================  ================================================================
 
 8  Cover Points

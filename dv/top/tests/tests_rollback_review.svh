@@ -610,6 +610,7 @@ endtask
 `include "tests/test_store_buffer_full.svh"
 `include "tests/test_second_error_drain.svh"
 `include "tests/test_mismatch_storm.svh"
+`include "tests/test_scrub_reset_restore.svh"
 
 task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
@@ -630,6 +631,7 @@ task automatic run_rollback_review_test(string name, output bit found);
     "second_error_drain":         test_second_error_drain();
     "mismatch_storm":             test_mismatch_storm(1'b0);
     "mismatch_storm_busy":        test_mismatch_storm(1'b1);
+    "scrub_reset_restore":        test_scrub_reset_restore();
     default:                      found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
