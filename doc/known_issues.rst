@@ -119,4 +119,7 @@ Calibrated corner tests                    ``top_scrub_same_set`` (tag-error mee
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.
                                            They then fail, they do not pass silently.
+                                           ``top_rollback_pair_reset_drain`` relies on its seed for a
+                                           drain that outlasts its status read, and fails on seed 114
+                                           because that drain ended first.
 =========================================  ================================================================

@@ -359,10 +359,12 @@ endtask
 // cycle out of reset. With zero_wait set, that access must need no wait
 // state.
 task automatic first_access_after_block_reset(bit zero_wait = 1'b0);
+  logic [31:0] interval;
   reg_expect(REG_ID, ID_VALUE);
   if (zero_wait && u_apb.wait_states != 0) begin
     fail($sformatf("first APB access after reset took %0d wait states", u_apb.wait_states));
   end
+  if ($value$plusargs("SCRUB_INTERVAL=%d", interval)) reg_write(REG_SCRUB_INTERVAL, interval);
   device_base = DEVICE_BASE_RESET;
   device_mask = DEVICE_MASK_RESET;
 endtask

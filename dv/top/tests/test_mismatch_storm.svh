@@ -24,7 +24,6 @@ task automatic mismatch_storm_phase(bit storm, bit backpressure, int unsigned wi
                                     output longint unsigned start, output int unsigned holds);
   int unsigned committed_before[NUM_PAIRS];
   string       storm_program;
-  logic [31:0] interval;
   if (backpressure) begin
     randomize_traffic();
     assign_all_programs(rng.below(NUM_PROGRAMS));
@@ -45,7 +44,6 @@ task automatic mismatch_storm_phase(bit storm, bit backpressure, int unsigned wi
   end
   fatal_ok[0] = storm;
   corner_start(1'b0);
-  if ($value$plusargs("SCRUB_INTERVAL=%d", interval)) reg_write(REG_SCRUB_INTERVAL, interval);
 
   corner_wait_run(1);
   start = cycle;
