@@ -442,15 +442,19 @@ module mln_icache
   end
 
   // The set reads take the pending updates from copies, so their compares
-  // do not wait for the buffer trees of the 128-set decode. The copies have
-  // no reset, so synthesis keeps them apart, and they load the reset state
-  // in reset.
-  always_ff @(posedge clk_i) begin
-    valid_upd_copy_q <= valid_upd_next;
-    scrub_upd_copy_q <= scrub_upd_next;
-    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      fill_upd_copy_q[s]       <= fill_valid_upd[s];
-      fill_upd_copy_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+  // do not wait for the buffer trees of the 128-set decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_upd_copy_q <= '0;
+      scrub_upd_copy_q <= '0;
+      fill_upd_copy_q  <= '0;
+    end else begin
+      valid_upd_copy_q <= valid_upd_next;
+      scrub_upd_copy_q <= scrub_upd_next;
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        fill_upd_copy_q[s]       <= fill_valid_upd[s];
+        fill_upd_copy_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+      end
     end
   end
 
@@ -581,15 +585,15 @@ module mln_icache
     else if (probe_go) probe_valid_next = 1'b0;
   end
 
+  // The copy selects the F1 address
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) probe_valid_q <= 1'b0;
-    else probe_valid_q <= probe_valid_next;
-  end
-
-  // The copy has no reset, so synthesis keeps it apart from the flag. It
-  // loads the flag's reset value in reset.
-  always_ff @(posedge clk_i) begin
-    probe_pick_q <= probe_valid_next;
+    if (!rst_ni) begin
+      probe_valid_q <= 1'b0;
+      probe_pick_q  <= 1'b0;
+    end else begin
+      probe_valid_q <= probe_valid_next;
+      probe_pick_q  <= probe_valid_next;
+    end
   end
 
   // The line loads in every cycle without a waiting probe. A probe is

@@ -184,17 +184,19 @@ module mln_icache_fill
   // The wide data muxes of the slot and of the ways are selected by copies
   // of the row state, so the flops that schedule the write and address the
   // macros keep a small load. The row select has one copy for each word.
-  // The copies have no reset, so synthesis keeps them apart. They load like
-  // the flops they copy, the row state also in reset, and the way differs
-  // only while the slot is idle.
   logic                   [ROW_WORDS-1:0] data_row_q;
   mln_icache_write_copy_t                 write_copy_q;
 
-  always_ff @(posedge clk_i) begin
-    data_row_q          <= {ROW_WORDS{!row_pending_next[0]}};
-    write_copy_q.valid  <= |row_pending_next;
-    write_copy_q.waited <= |(row_pending_q & row_pending_next);
-    if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_row_q   <= '1;
+      write_copy_q <= '0;
+    end else begin
+      data_row_q          <= {ROW_WORDS{!row_pending_next[0]}};
+      write_copy_q.valid  <= |row_pending_next;
+      write_copy_q.waited <= |(row_pending_q & row_pending_next);
+      if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
+    end
   end
 
   // Row encode

@@ -208,16 +208,21 @@ module mln_icache_replay
 
   // Issue flag for the F1 address select, from copies of the pointers and
   // the wait state, so the wide mux does not load the flops that drive the
-  // array schedule. The copies have no reset, so synthesis keeps them apart,
-  // and they load the reset state in reset.
+  // array schedule
   logic [TRACK_PTR_W-1:0] issue_copy_q;
   logic [TRACK_PTR_W-1:0] tail_copy_q;
   logic                   wait_none_copy_q;
 
-  always_ff @(posedge clk_i) begin
-    issue_copy_q     <= issue_next;
-    tail_copy_q      <= tail_next;
-    wait_none_copy_q <= wait_next == WAIT_NONE;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_copy_q     <= '0;
+      tail_copy_q      <= '0;
+      wait_none_copy_q <= 1'b1;
+    end else begin
+      issue_copy_q     <= issue_next;
+      tail_copy_q      <= tail_next;
+      wait_none_copy_q <= wait_next == WAIT_NONE;
+    end
   end
 
   assign issue_pick_o = wait_none_copy_q && (issue_copy_q != tail_copy_q);

@@ -263,18 +263,21 @@ module mln_icache_scrub
 
   // Head fields
   // The wide fields are selected by copies of the head pointer and the
-  // queued flag. The copies have no reset, so synthesis keeps them apart and
-  // the control flops above keep a small load. They load in reset like the
-  // flops they copy, and the fields are read only with a valid event.
+  // queued flag, so the control flops above keep a small load.
   logic [FIND_DEPTH-1:0]                  read_copy_q;
   logic                                   queued_copy_q;
   logic [ ROW_IDX_W-1:0]                  head_row;
   logic [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] head_syndrome;
   logic [CACHE_WAYS-1:0][      TAG_W-1:0] head_tags;
 
-  always_ff @(posedge clk_i) begin
-    read_copy_q   <= read_next;
-    queued_copy_q <= count_next != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_copy_q   <= FIND_DEPTH'(1'b1);
+      queued_copy_q <= 1'b0;
+    end else begin
+      read_copy_q   <= read_next;
+      queued_copy_q <= count_next != '0;
+    end
   end
 
   always_comb begin
