@@ -151,10 +151,4 @@ Scope of the netlist test                  Three tests (``program_all``, ``rollb
                                            ``reset_pair``) run on the synthesized netlist, without timing
                                            and without array or golden flips, since the backdoor needs the
                                            RTL hierarchy. The routed netlists are not simulated.
-Cache flop copies without reset            The cache drives its wide selects (F1 address, fill write data,
-                                           scrub event fields) and its set-read bypasses from copies of
-                                           control flops. The copies have no reset, so that synthesis
-                                           keeps them apart from the flops they copy, and they hold known
-                                           values only from the second clock edge in reset. A test from X
-                                           must therefore clock the block during reset.
 =========================================  ================================================================
