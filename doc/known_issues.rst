@@ -30,9 +30,20 @@ Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3
 2  Failing Tests
 ================
 
-No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
-empty. The runner reads that file, reports the tests listed in it as known
-issues and does not fail the run on them.
+The test below fails today and is listed in ``dv/known_fail.list``. The
+runner reports it as a known issue and does not fail the run on it.
+
+=================================  ========================================================
+Test                               Reason
+=================================  ========================================================
+``top_scrub_reset_restore``        In the full build, a software pair reset written in
+                                   RESTORE lets the golden file acknowledge a scrub read
+                                   during the restore level or the initialisation that
+                                   follows, which section 6.6.4 forbids. A scrub
+                                   write-back that lands after the initialisation could
+                                   put an old value back into the reset state, which no
+                                   test has shown yet.
+=================================  ========================================================
 
 3  Missed Targets
 =================
