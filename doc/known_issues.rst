@@ -17,29 +17,25 @@ lists them with the requirement they leave open.
 =====================================  ============================================================
 Step                                   Open requirement
 =====================================  ============================================================
-Layout                                 ``make pnr`` does not exist yet. Routing of the block at
-                                       575 MHz at the slow and fast corners, with no DRC
-                                       violation and no negative setup or hold slack, is
-                                       unchecked.
-Routed-netlist equivalence             not run, since there is no routed netlist
-Gate-level test from X                 the synthesized netlist has not been simulated
-Formal proof of the golden file and    the golden file and the scrubber are checked by
-the scrubber                           concurrent assertions in simulation only
+Layout of the assembled top            ``make pnr`` lays out the ten units one by one (section 3
+                                       for the two that miss). The top's clock tree, the wires
+                                       between units and the glue of ``mln_pair`` and the top
+                                       (1,672 flops of the shadow delay lines, port gating and
+                                       the reset synchronizer) are in no layout run.
+Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
+                                       not at 256 rows and 81 words. The scrubber uses its size
+                                       only in the compares for the last row and target.
 =====================================  ============================================================
 
 2  Failing Tests
 ================
 
-The tests below fail today and are listed in ``dv/known_fail.list``. The
-runner reports them as known issues and does not fail the run on them.
+The test below fails today and is listed in ``dv/known_fail.list``. The
+runner reports it as a known issue and does not fail the run on it.
 
 =================================  ========================================================
 Test                               Reason
 =================================  ========================================================
-``top_golden_writeback``,          A restore corrects golden words on their way to the
-``top_golden_writeback_full``      cores but does not write them back, so a single-bit
-                                   error is reported again by every restore, and in the
-                                   full build by later sweeps of the scrubber.
 ``top_scrub_reset_restore``        In the full build, a software pair reset written in
                                    RESTORE lets the golden file acknowledge a scrub read
                                    during the restore level or the initialisation that
@@ -60,6 +56,11 @@ Target                                   Requirement  Best figure               
 =======================================  ===========  ========================================  ===============
 Clock of the full build at the slow      575 MHz      worst setup slack -28.5 ps on this        ``make synth``
 corner                                                release, -14.7 ps one change before it
+Layout of ``mln_icache``                 575 MHz      setup slack -14.0 ps at WC on 10 flops    ``make pnr``
+                                                      of the fill slots, hold slack -43.4 ps
+                                                      at BC on their two state flops
+Layout of ``mln_scrubber``               575 MHz      setup slack -18.2 ps at WC on one bit of  ``make pnr``
+                                                      the golden file request output
 =======================================  ===========  ========================================  ===============
 
 Two rounds of RTL changes were made for the clock (section 5 of the synthesis
@@ -92,21 +93,28 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            a restart took up to 116 cycles in that test and 139 in an
                                            earlier program test, so the time a pair is out of service
                                            depends on the write traffic of the other pairs.
-Golden errors without the scrubber         In the rollback build a single-bit error in a golden register
-                                           word stays until a commit rewrites the word, and every restore
-                                           reports it again.
-Golden register words under commits        In the full build a scrub write-back to a golden register word
-                                           is dropped when a commit writes the register file two cycles
-                                           after the read. A core that writes a register in nearly every
-                                           cycle keeps such a word uncorrected, and each sweep reports it
-                                           again (``top_golden_writeback_full`` saw four reports of one
-                                           f register word).
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
+Bounded golden file proofs                 ``golden_stream.sby`` and ``golden_value.sby`` are bounded at
+                                           depths 20 and 11 at reduced sizes, with two-valued data, and
+                                           the value proof allows one upset in a trace. K-induction was
+                                           not tried with helper invariants. A fault that needs a longer
+                                           trace, such as a fold of the count followed by a restore, is
+                                           found only by the simulation checker.
+Golden register write-back slot            One register write-back can wait for the register file's write
+                                           port at a time. A second one that loses the port while the
+                                           first waits is dropped, and the next scrub read of its word
+                                           reports the error again. A core that writes a register in every
+                                           cycle keeps a waiting write-back from landing until it stops.
 Scrub sweep bound                          The bound's allowance of one cycle for each cache scrub event
-                                           holds because the cache refuses a scrub read only while one of
-                                           its findings is queued. This is a property of the cache, not a
-                                           rule at its scrub port.
+                                           holds because the cache refuses a forced read only with a scrub
+                                           event in the next cycle. The proof of the bound assumes this,
+                                           and the scrubber checker asserts it in simulation, but it is not
+                                           proved on the cache.
+Restore length in the controller proof     ``pair_ctrl.sby`` assumes that the golden file sends its final
+                                           word or a double error by cycle 84 of the restore level, as
+                                           section 6.6.1 gives. The controller checker asserts this in
+                                           simulation only.
 Synthesis variation                        Worst setup slack moves by more than 100 ps between runs of
                                            nearly the same RTL.
 Synthesis endpoint report                  The synthesis script reports at most 500 endpoints, so the
@@ -122,4 +130,39 @@ Calibrated corner tests                    ``top_scrub_same_set`` (tag-error mee
                                            ``top_rollback_pair_reset_drain`` relies on its seed for a
                                            drain that outlasts its status read, and fails on seed 114
                                            because that drain ended first.
+Reset pulses in the top's proof            The full top is proved equal to its RTL with the checker's
+                                           control rule off, because the three equal copies of the reset
+                                           synchronizer's last stage leave the flop that drives the clears
+                                           without a partner of its own. The proof does not look for pulses
+                                           on the clears. A trace of the synthesized netlist shows every
+                                           clear pin driven from ``rst_ni``, the synchronizer or a constant
+                                           through buffers and inverters only. The unit proofs of the routed
+                                           netlists keep the rule.
+Macro models of the netlist test           The fake SRAM and register-file macros have no behavioral
+                                           description in the PDK, and its shipped models OR a write into
+                                           the old word. The netlist test uses models of ``dv/gate`` that
+                                           hold the read data while a macro is idle or writes, which is
+                                           what the RAM wrappers assume. A macro that behaves otherwise is
+                                           not covered.
+Unit layout budgets                        The port budgets of the unit runs come from unit synthesis
+                                           with the top's 0.30 port budgets, and each run's port delays
+                                           are moved by a clock tree latency measured in an earlier
+                                           layout of the unit. The final trees differ (the cache's latest
+                                           leaf is at 266 ps against the 336 ps used, the AXI master's at
+                                           78 ps against 50 ps), and the top's own tree is not built, so
+                                           timing across unit boundaries is checked only against these
+                                           budgets. Re-measuring the cache's latency would give its inputs
+                                           about 70 ps more, which was not tried after two attempts.
+Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and
+                                           outputs. The cache grows from 21,922 cells in synthesis to
+                                           37,927 routed, close to the 40,000 cells allowed for one run,
+                                           and the AXI master from 1,746 to 5,000.
+Unit layouts with little slack             The AXI master passes setup by 0.8 ps, from the arbiter's read
+                                           request into the AR register, and the pair controller by
+                                           5.3 ps, from the scrubber's sweep flag through the unit to its
+                                           status output.
+Scope of the netlist test                  Three tests (``program_all``, ``rollback_programs`` and
+                                           ``reset_pair``) run on the synthesized netlist, without timing
+                                           and without array or golden flips, since the backdoor needs the
+                                           RTL hierarchy. The routed netlists are not simulated.
 =========================================  ================================================================

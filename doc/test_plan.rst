@@ -206,13 +206,16 @@ Test                                Checks                                      
                                     once
 ``golden_flips``                    single and double flips in a register, a CSR, the PC, the  exists
                                     base and the delta, corrected words and reports, stream
-                                    stopped at a double error
+                                    stopped at a double error, a single error reported by one
+                                    restore and written back so the next restore finds the
+                                    word clean
 ``golden_scrub_single``             scrub write-back of single errors in every kind of word,   exists
                                     and a walk of all 81 words one per cycle
 ``golden_scrub_cancel``             commits to the scrubbed word from one cycle before to two  exists
                                     cycles after the acknowledge
-``golden_scrub_port``               write-back dropped by a commit to another register in the  exists
-                                    write-back cycle
+``golden_scrub_port``               register write-back that meets one to six commits to       exists
+                                    other registers waits and lands, or is cancelled by a
+                                    commit to its own register
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists
@@ -361,7 +364,7 @@ Test                                      Checks                                
                                           scrub read is acknowledged by the golden file during a
                                           restore or an initialisation (its bound checker), and
                                           every reset ends in RUN.
-``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
+``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    exists
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
                                           both with their logged value and no event. In the full
@@ -433,9 +436,10 @@ Test                                      Checks                                
 4  Proofs and Models
 ====================
 
-Every proof runs in SymbiYosys by k-induction, so it holds at any depth. The
-table below lists the proofs with the depth of their base case, and the
-protocol models, which search every reachable state.
+Every proof runs in SymbiYosys by k-induction, so it holds at any depth,
+except the two golden file proofs, which are bounded. The table below lists
+the proofs with the depth of their base case or bound, and the protocol
+models, which search every reachable state.
 
 ======================  ==========================================================  =============  ======
 Run                     Checks                                                      Method, depth  Status
@@ -461,9 +465,55 @@ Run                     Checks                                                  
 ``arbiter.sby``         four-grant bound for any legal weights, no grant outside    induction, 6   exists
                         RUN, a demoted pair granted only with no read in flight,
                         store order and write lanes
+``golden_stream.sby``   golden file with 4 register rows and 2 CSR slots, up to     bounded, 20    exists
+                        two flipped bits in every word written: restore targets
+                        leave in order from 0, each once, ``last`` only on the
+                        count, a double error is reported for the next target
+                        in order and no word follows it, and with the level
+                        held a stream ends at most 4 cycles plus one cycle per
+                        word after the rise
+``golden_value.sby``    golden file with 2 register rows and 1 CSR slot, one        bounded, 11    exists
+                        upset of one bit in the trace: every register file write
+                        and every PC or CSR write-back carries the last
+                        committed value of its word, every restored word, the
+                        count included, equals the last committed value of its
+                        target, and the rules of ``golden_stream.sby`` hold
+``pair_ctrl.sby``       rollback build controller with its inputs free, but the     induction, 8   exists
+                        golden stream, which ends by cycle 84 of RESTORE: a
+                        mismatch drain ends in HELD exactly at the fourth mismatch
+                        with fewer than K commits in RUN between them (against a
+                        reference count), or with the golden state unusable or a
+                        replay slot fault, and every other drain end follows the
+                        transition table, a golden double error in RESTORE ends it
+                        in HELD, HELD and FENCED release and command nothing and
+                        are left only by a software pair reset, RESTORE lasts at
+                        most 85 cycles and ends in RUN or HELD unless a software
+                        pair reset cuts it
+``pair_held.sby``       rollback build pair with the outputs of the cache and the   induction, 12  exists
+                        golden file free: in HELD and FENCED no read request, no
+                        write, both cores in reset with closed ports, no restore
+                        word to the main core
+``scrubber.sby``        full build scrubber at 4 rows and 3 golden words: a sweep   induction, 8   exists
+                        ends within 4 x (N + 1) + 3 + 5 cycles plus its delay
+                        cycles (section 9.1) for any N from 1, any fetch traffic,
+                        clears, pauses and golden acknowledges, and the golden
+                        request rises exactly when the scan opens. The cache is
+                        assumed to refuse a forced read only with a scrub event in
+                        the next cycle, which the scrubber checker asserts.
+``scrubber_rows.sby``   the same in the scrubber build, with the bound 4 x (N + 1)  induction, 8   exists
 ``message.m``           replay, store release and ordering at message level         full search    exists
 ``pipeline.m``          compare, commit and store pipeline, cycle by cycle          full search    exists
 ======================  ==========================================================  =============  ======
+
+The golden file proofs hold the register file in flops and use an encoder that
+flips the chosen bits of every word it produces, which stands for an upset of
+the stored word after its write. The flip pattern is shared by the words
+written in one cycle. Committed values and the reset vector are one of two
+constants that differ in every bit, because free 64-bit data made each step
+take minutes in the solver. The retire count, the flip positions and every
+control input stay free. Each property is also a concurrent assertion of
+``rtl/mln_golden_file_checker.sv``, at full size, in every test that has a
+golden file.
 
 5  Corner Cases
 ===============
@@ -533,14 +583,11 @@ roll back, so the case is tested at the top only.
 ===============
 
 A test listed in ``dv/known_fail.list`` stays in the suite, and ``make test``
-reports it without failing. The table below lists them.
+reports it without failing. The table below lists it.
 
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_golden_writeback``,       the restore does not write corrected golden words back, so every
-``top_golden_writeback_full``   restore reports a single-bit error again, and in the full build
-                                the scrubber reports a register-file word again on later sweeps
 ``top_scrub_reset_restore``     after a software pair reset in RESTORE the golden file takes a
                                 scrub read during the restore level or the initialisation
 ==============================  ================================================================
@@ -580,4 +627,119 @@ C17   overdraw in RUN, in the drain of a mismatch and in the drain of a software
       reset, and a software pair reset, a mismatch and an overdraw in one cycle
 C18   bucket depth lowered to the spent count or below and raised back, and a take while
       the lowered depth leaves no token
+C19   a restore cut by a golden double error
+C20   a mismatch drain that ends in HELD with the retry count at its limit
+C21   a retry count cleared in RUN by the retry window
+C22   a device load answered from the replay slot
+C23   a golden scrub write-back cancelled by a commit to its word
+C24   a golden double error found by a sweep
 ====  ==================================================================================
+
+9  Netlist Tests and Equivalence
+================================
+
+The equivalence checker proves each routed netlist of the unit-by-unit layout
+and the synthesized netlist of the full top equal to the RTL. The reference
+is read from ``rtl/mln_dcls_top.f`` with the macro define and the parameters
+of the synthesis run, and the macros are compared at their pins. Only a
+completed proof passes. A difference, no answer within the budget of 1800 s,
+or a missing netlist fails the target.
+
+The synthesized netlist of the full top (default parameters) also runs three
+top-level tests in the simulator with the PDK's cell models, without timing.
+Every flop and memory starts at x, since the simulation is four-state and no
+random start state is set. The fake SRAM and register-file macros are
+simulated by the models in ``dv/gate/``, which hold the read data while the
+macro is idle or writes, as the RAM wrappers expect. The testbench of
+``dv/top`` is reused with ``MLN_TB_NO_BACKDOOR`` and without the bound
+checkers, so the tests drive and observe the ports only, and check the retire
+stream, the AXI traffic and the registers against the reference model as in
+the RTL runs. A check of the wrapper in ``dv/gate/`` fails a run when a
+control output is unknown in any cycle after the block reset ends. It covers
+``rst_n``, ``fetch_ready``, ``data_ready``, ``irq_defer`` and the response and
+restore valids of every core, the trace valids, AW, W and AR valid, B and R
+ready, PREADY, PSLVERR, ``irq_error_o`` and ``irq_fatal_o``.
+
+The table below lists the runs.
+
+=============================  ======================================================  ===============  ======
+Run                            Checks                                                  Target           Status
+=============================  ======================================================  ===============  ======
+equivalence of each routed     routed netlist of each layout run equals its RTL unit   ``make equiv``   exists
+unit
+equivalence of the top         synthesized netlist of the full top equals the RTL,     ``make           exists
+                               with the control rule off, and every clock and clear    equiv-top``
+                               pin is reached through buffers and inverters only
+netlist ``program_all``        the four programs on the four pairs (seed 5), and the   ``make gate``    exists
+                               x check
+netlist ``rollback_programs``  the four programs with shadow faults and rollbacks      ``make gate``    exists
+                               (seed 44), and the x check
+netlist ``reset_pair``         a software reset of pair 2 in mid-program (seed 10),    ``make gate``    exists
+                               and the x check
+netlist without reset          the netlist's reset is held released from time zero,    ``make gate``    exists
+                               and the x check must report unknown outputs, so the
+                               check can fail
+=============================  ======================================================  ===============  ======
+
+9.1  Results
+------------
+
+The table below gives the results of this release. Run times are wall-clock
+times on the shared eight-core machine under load, with two threads for each
+proof, and vary by a factor of two between runs.
+
+=============================  =======================  ==============  ========  =====================================
+Run                            Netlist                  Cells           Run time  Result
+=============================  =======================  ==============  ========  =====================================
+equivalence of the top         full top, synthesized    193,328 and 72  574 s     proved, control rule off, every clock
+                                                        macros                    and clear pin traced
+equivalence, routed            ``mln_fill_arbiter``     2,495           3 s       proved
+equivalence, routed            ``mln_axi_master``       4,747           3 s       proved
+equivalence, routed            ``mln_fault_unit``       20,035          13 s      proved
+equivalence, routed            ``mln_scrubber``         580             2 s       proved
+equivalence, routed            ``mln_pair_ctrl``        679             1 s       proved
+equivalence, routed            ``mln_commit_queue``     6,933           3 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
+equivalence, routed            ``mln_store_buffer``     8,885           7 s       proved
+equivalence, routed            ``mln_golden_file``      14,363          14 s      proved
+                                                        and 2 macros
+equivalence, routed            ``mln_icache``           32,684          18 s      proved
+                                                        and 16 macros
+netlist ``program_all``        full top, synthesized    193,328 and 72  43 s      passed, 42,096 cycles, 42,230 checked
+                                                        macros                    for unknown outputs
+netlist ``rollback_programs``  as above                 as above        38 s      passed, 34 rollbacks, 43,796 cycles
+                                                                                  checked
+netlist ``reset_pair``         as above                 as above        56 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        15 s      passed, unknown outputs reported in
+                                                                                  all 1,993 cycles checked
+=============================  =======================  ==============  ========  =====================================
+
+The routed netlists are those of the ten layout runs of this release, made
+from the same RTL. The proofs do not depend on timing, so they also hold for
+the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``). The
+logic of ``mln_pair`` and of the top outside these units (the shadow delay
+lines, the port gating and the reset synchronizer) is in no layout run, and
+only the proof of the synthesized top covers it.
+
+The full top's proof runs with the control rule off. Its reset synchronizer
+keeps three equal copies of the last stage (``mln_reset_sync``), and the
+checker finds no partner of its own for the flop that drives the clears, so it
+stops with no answer when the rule is on. Pulses on the clears of the top are
+therefore not checked by that proof. In their place, ``make equiv-top`` traces
+every clock and clear pin of the netlist back through buffers and inverters
+(``scripts/netlist_controls.py``) and fails unless each clock pin reaches
+``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
+only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
+22,658 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+rest are tied. The unit proofs keep the rule, since no unit holds the
+synchronizer.
+
+Two probes showed that these checks can fail. An inverter at a trace output
+of the top's netlist replaced by a buffer made ``program_all`` fail on its
+first verified record, and an AND gate of the routed ``mln_scrubber`` replaced
+by an OR gate made its proof end with exit 1 (not equivalent). The probes were
+run by hand and are not part of the targets.
+
+``make gate`` takes about five minutes with the synthesis run of the top, so
+it is not part of ``make ci``. ``make equiv`` and ``make equiv-top`` are not
+part of it either.

@@ -116,15 +116,17 @@ module mln_golden_count
   logic fold_b_q;
   logic fold_start;
 
+  // The initialisation stops a fold at its flops, and it has priority over
+  // the fold at every word, so the start term need not see it
   assign fold_start = (delta_value >= FOLD_THRESHOLD) && !delta_double && !fold_a_q && !fold_b_q
-                    && !file_count_fold_block_i && !file_count_init_i;
+                    && !file_count_fold_block_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fold_a_q <= 1'b0;
       fold_b_q <= 1'b0;
     end else begin
-      fold_a_q <= fold_start;
+      fold_a_q <= fold_start && !file_count_init_i;
       fold_b_q <= fold_a_q && !file_count_init_i;
     end
   end
@@ -214,25 +216,29 @@ module mln_golden_count
   // Base write
   // ==========================================================================
 
-  logic [ECC_DATA_W-1:0] base_encode_data;
+  logic [ECC_CODE_W-1:0] sum_encoded;
   logic [ECC_CODE_W-1:0] base_encoded;
   logic                  base_fix;
 
-  assign base_encode_data = fold_b_q ? sum : read_base_q;
-  assign base_fix         = file_count_fix_i && read_base_single_q;
+  assign base_fix = file_count_fix_i && read_base_single_q;
+
+  // The fold and the fix have an encoder each, so the fold flag selects
+  // between finished code words
+  mln_secded_enc u_sum_enc (
+    .data_i(sum),
+    .code_o(sum_encoded)
+  );
 
   mln_secded_enc u_base_enc (
-    .data_i(base_encode_data),
+    .data_i(read_base_q),
     .code_o(base_encoded)
   );
 
-  // Plain always blocks hold the coded words because the backdoor tasks
-  // write them too, and always_ff allows no second writer.
-  always @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
     if (file_count_init_i) begin
       base_code_q <= '0;
     end else if (fold_b_q) begin
-      base_code_q <= base_encoded ^ (sum_double_q ? BASE_POISON : '0);
+      base_code_q <= sum_encoded ^ (sum_double_q ? BASE_POISON : '0);
     end else if (base_fix) begin
       base_code_q <= base_encoded;
     end
@@ -248,7 +254,7 @@ module mln_golden_count
 
   // A fold takes the whole delta, and the delta restarts at this cycle's
   // increment. The delta then stays below the threshold until the fold ends.
-  always @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
     if (file_count_init_i) begin
       delta_code_q <= '0;
     end else if (fold_start) begin
@@ -276,7 +282,11 @@ module mln_golden_count
   logic                   pending_q;
   logic [ECC_CHECK_W-1:0] pending_syndrome_q;
 
-  assign base_corrected  = fold_b_q && base_single;
+  // A fold that read no double error writes the base from a value read before
+  // any later upset, so any nonzero syndrome at the write is an error it
+  // corrects. This spares the column match on the path into the held
+  // syndrome.
+  assign base_corrected  = fold_b_q && !sum_double_q && (base_syndrome != '0);
   assign delta_corrected = (fold_start || file_count_increment_i) && delta_single;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,27 +344,5 @@ module mln_golden_count
   assign count_file_sum_syndrome_o = |sum_syndrome_q ? sum_syndrome_q : pending_syndrome_q;
   assign count_file_sum_single_o   = !sum_double_q && (sum_single_q || pending_q);
   assign count_file_sum_double_o   = sum_double_q;
-
-`ifndef SYNTHESIS
-
-  // ==========================================================================
-  // Simulation backdoor
-  // ==========================================================================
-
-  task automatic backdoor_flip_base(input int position);
-    if (position < 0 || position >= int'(ECC_CODE_W)) begin
-      $fatal(1, "backdoor_flip_base(%0d) outside %0d bits", position, ECC_CODE_W);
-    end
-    base_code_q[position] = ~base_code_q[position];
-  endtask
-
-  task automatic backdoor_flip_delta(input int position);
-    if (position < 0 || position >= int'(DELTA_CODE_W)) begin
-      $fatal(1, "backdoor_flip_delta(%0d) outside %0d bits", position, DELTA_CODE_W);
-    end
-    delta_code_q[position] = ~delta_code_q[position];
-  endtask
-
-`endif
 
 endmodule

@@ -59,6 +59,7 @@ module mln_icache
   logic                                                       fetch_open;
   logic                                                       pipe_busy;
   logic                                                       write_go;
+  logic                    [ FILL_SLOTS-1:0]                  slot_write_pick;
   logic                    [ FILL_SLOTS-1:0]                  slot_write_go;
   logic                                                       probe_go;
   logic                                                       replay_go;
@@ -83,20 +84,25 @@ module mln_icache
   logic                    [ CACHE_SETS-1:0][     PLRU_W-1:0] plru_q;
   mln_icache_valid_upd_t                                      valid_upd_next;
   mln_icache_valid_upd_t                                      valid_upd_q;
+  mln_icache_valid_upd_t                                      scrub_upd_next;
+  mln_icache_valid_upd_t                                      scrub_upd_q;
+  mln_icache_valid_upd_t                                      valid_upd_copy_q;
+  mln_icache_valid_upd_t                                      scrub_upd_copy_q;
   mln_icache_plru_upd_t                                       plru_upd_q;
 
   // Next-line probe
   logic                                                       probe_valid_q;
+  logic                                                       probe_valid_next;
+  logic                                                       probe_pick_q;
   logic                    [     LINE_W-1:0]                  probe_line_q;
 
   // Pipeline
   mln_icache_op_e                                             pipe_f1_op;
   logic                    [     ADDR_W-1:0]                  pipe_f1_addr;
   logic                    [TRACK_IDX_W-1:0]                  pipe_f1_idx;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f1_valid;
   logic                    [      SET_W-1:0]                  pipe_f2_set;
-  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid;
-  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_valid_next;
-  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_scrub_clear;
+  logic                    [ CACHE_WAYS-1:0]                  pipe_f2_fill_ways;
   logic                    [     PLRU_W-1:0]                  pipe_f2_plru_next;
   logic                                                       pipe_deliver;
   logic                                                       pipe_deliver_error;
@@ -137,6 +143,7 @@ module mln_icache
   logic                    [TRACK_IDX_W-1:0]                  replay_tail_idx;
   logic                                                       replay_accept_ok;
   logic                                                       replay_issue_valid;
+  logic                                                       replay_issue_pick;
   logic                    [TRACK_IDX_W-1:0]                  replay_issue_idx;
   logic                    [     ADDR_W-1:0]                  replay_issue_addr;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,22 +164,23 @@ module mln_icache
   logic                                                       beat_valid;
   logic                    [     SLOT_W-1:0]                  beat_slot;
   logic                                                       beat_error;
-  logic                    [BEAT_CODE_W-1:0]                  beat_code;
   mln_icache_beat_t                                           beat;
   mln_icache_slot_status_t [ FILL_SLOTS-1:0]                  slot_status;
   mln_icache_slot_state_e  [ FILL_SLOTS-1:0]                  slot_state;
   logic                    [ FILL_SLOTS-1:0]                  slot_half;
   logic                    [ FILL_SLOTS-1:0][ BEAT_CNT_W-1:0] slot_beat_count;
   mln_icache_row_write_t   [ FILL_SLOTS-1:0]                  slot_row_write;
+  mln_icache_write_copy_t  [ FILL_SLOTS-1:0]                  slot_write_copy;
+  logic                    [ FILL_SLOTS-1:0]                  slot_data_pick;
   logic                    [ FILL_SLOTS-1:0]                  slot_error_first;
   logic                    [ FILL_SLOTS-1:0]                  slot_busy;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
+  mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_upd_q;
+  mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_upd_copy_q;
 
   // Scrub check
   logic                    [      SET_W-1:0]                  scrub_f2_set;
   logic                    [      SET_W-1:0]                  scrub_f3_set;
-  logic                    [ CACHE_WAYS-1:0]                  scrub_f2_touch;
-  logic                    [ CACHE_WAYS-1:0]                  scrub_f3_touch;
   logic                    [ CACHE_WAYS-1:0]                  scrub_f3_valid;
   logic                                                       scrub_ready;
   mln_icache_valid_upd_t                                      scrub_valid_upd;
@@ -255,17 +263,27 @@ module mln_icache
   assign fetch_read     = fetch_room && !ctrl_icache_block_i && core_icache_req_i.valid;
 
   // Slots filling the same way in different sets share its macros, so the row
-  // that has waited goes first, else slot 0.
+  // that has waited goes first, else slot 0. The pick comes from flops, and
+  // the schedule only decides whether it goes. The write data is picked the
+  // same way from the slots' copies of their row state.
   always_comb begin
-    slot_write_go = '0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      slot_write_go[s] = write_go && slot_row_write[s].valid;
+      slot_write_pick[s] = slot_row_write[s].valid;
+      slot_data_pick[s]  = slot_write_copy[s].valid;
     end
-    if (slot_write_go[0] && slot_write_go[1] && slot_row_write[0].way == slot_row_write[1].way) begin
-      if (slot_row_write[1].waited && !slot_row_write[0].waited) slot_write_go[0] = 1'b0;
-      else slot_write_go[1] = 1'b0;
+    if (slot_write_pick[0] && slot_write_pick[1] &&
+        slot_row_write[0].way == slot_row_write[1].way) begin
+      if (slot_row_write[1].waited && !slot_row_write[0].waited) slot_write_pick[0] = 1'b0;
+      else slot_write_pick[1] = 1'b0;
+    end
+    if (slot_data_pick[0] && slot_data_pick[1] &&
+        slot_write_copy[0].way == slot_write_copy[1].way) begin
+      if (slot_write_copy[1].waited && !slot_write_copy[0].waited) slot_data_pick[0] = 1'b0;
+      else slot_data_pick[1] = 1'b0;
     end
   end
+
+  assign slot_write_go = slot_write_pick & {FILL_SLOTS{write_go}};
 
   always_comb begin
     pipe_f1_op = OP_NONE;
@@ -273,14 +291,20 @@ module mln_icache
     else if (probe_go) pipe_f1_op = OP_PROBE;
   end
 
+  // The F1 address is chosen from flops alone. A waiting probe or replay is
+  // the only lookup that the arrays can take in its cycle, since no new
+  // fetch is accepted while either waits, and without a lookup the address
+  // is not used. This keeps the array schedule off the address path. The
+  // select comes from copies of the probe and replay flags, so the wide mux
+  // does not load the flags that drive the schedule.
   always_comb begin
     pipe_f1_addr = core_icache_req_i.addr;
     pipe_f1_idx  = replay_tail_idx;
-    if (replay_read) begin
+    if (probe_pick_q) begin
+      pipe_f1_addr = {probe_line_q, {LINE_OFFSET_W{1'b0}}};
+    end else if (replay_issue_pick) begin
       pipe_f1_addr = replay_issue_addr;
       pipe_f1_idx  = replay_issue_idx;
-    end else if (probe_read) begin
-      pipe_f1_addr = {probe_line_q, {LINE_OFFSET_W{1'b0}}};
     end
   end
 
@@ -306,20 +330,22 @@ module mln_icache
     logic [  ROW_IDX_W-1:0] data_addr;
     logic [      SET_W-1:0] tag_addr;
 
+    logic [ FILL_SLOTS-1:0] slot_picks;
     logic [ FILL_SLOTS-1:0] slot_writes;
 
-    // At most one slot writes a way. The address picks the writer from the
-    // highest slot and the data from the lowest, so the two selects differ
-    // and the wide data mux stays off the macro address path.
+    // At most one slot is picked for a way. The address takes the writer
+    // from the highest slot and the data from the lowest slot picked by the
+    // copies, so the wide data mux stays off the macro address path.
     always_comb begin
       row_write_go = 1'b0;
       tag_write_go = 1'b0;
       write_row    = slot_row_write[0].row;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        slot_writes[s] = slot_write_go[s] && slot_row_write[s].way == WAY_W'(WAY);
+        slot_picks[s]  = slot_write_pick[s] && slot_row_write[s].way == WAY_W'(WAY);
+        slot_writes[s] = slot_picks[s] && write_go;
         row_write_go |= slot_writes[s];
         tag_write_go |= slot_writes[s] && slot_row_write[s].tag_write;
-        if (slot_writes[s]) write_row = slot_row_write[s].row;
+        if (slot_picks[s]) write_row = slot_row_write[s].row;
       end
     end
 
@@ -327,7 +353,7 @@ module mln_icache
       write_tag_entry = slot_row_write[FILL_SLOTS-1].tag_entry;
       write_data      = slot_row_write[FILL_SLOTS-1].data;
       for (int s = FILL_SLOTS - 2; s >= 0; s--) begin
-        if (slot_writes[s]) begin
+        if (slot_data_pick[s] && slot_write_copy[s].way == WAY_W'(WAY)) begin
           write_tag_entry = slot_row_write[s].tag_entry;
           write_data      = slot_row_write[s].data;
         end
@@ -377,24 +403,71 @@ module mln_icache
     end
   end
 
-  // The pipe update is registered and written one cycle after the F3
-  // decision, to keep the decode of 128 sets off the decision path. A way
-  // that a fill completes in the decision cycle is taken out of the clear.
+  // The pipe and scrub updates are registered and written one cycle after
+  // their F3 decisions, to keep the decode of 128 sets off the decision
+  // paths. A way that a fill completes in the decision cycle is taken out
+  // of the clear, as a set clear would otherwise drop the new line.
   always_comb begin
     valid_upd_next = pipe_valid_upd;
+    scrub_upd_next = scrub_valid_upd;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
       valid_upd_next.ways &= ~upd_ways(fill_valid_upd[s], pipe_valid_upd.set);
+      scrub_upd_next.ways &= ~upd_ways(fill_valid_upd[s], scrub_valid_upd.set);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_upd_q <= '0;
+      scrub_upd_q <= '0;
       plru_upd_q  <= '0;
     end else begin
       valid_upd_q <= valid_upd_next;
+      scrub_upd_q <= scrub_upd_next;
       plru_upd_q  <= pipe_plru_upd;
     end
+  end
+
+  // The lines that fills complete are written one cycle later too, so the
+  // row write schedule stays off the set decode. A pair clear drops them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_upd_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        fill_upd_q[s]       <= fill_valid_upd[s];
+        fill_upd_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+      end
+    end
+  end
+
+  // The set reads take the pending updates from copies, so their compares
+  // do not wait for the buffer trees of the 128-set decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_upd_copy_q <= '0;
+      scrub_upd_copy_q <= '0;
+      fill_upd_copy_q  <= '0;
+    end else begin
+      valid_upd_copy_q <= valid_upd_next;
+      scrub_upd_copy_q <= scrub_upd_next;
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        fill_upd_copy_q[s]       <= fill_valid_upd[s];
+        fill_upd_copy_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
+      end
+    end
+  end
+
+  // Array clear
+  // The pair clear drives every unit of the pair, so the valid and PLRU bits
+  // take it from a flop of their own and are cleared one cycle later. The
+  // clear leaves every fill slot idle, so no line completes in that cycle,
+  // and the set reads below take the pending clear into account.
+  logic clear_arrays_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clear_arrays_q <= 1'b0;
+    else clear_arrays_q <= ctrl_icache_clear_i;
   end
 
   logic [CACHE_SETS-1:0]                 valid_en;
@@ -406,14 +479,14 @@ module mln_icache
     for (int unsigned i = 0; i < CACHE_SETS; i++) begin
       logic [CACHE_WAYS-1:0] clear_ways;
       logic [CACHE_WAYS-1:0] set_ways;
-      clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_valid_upd, SET_W'(i));
+      clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_upd_q, SET_W'(i));
       set_ways   = '0;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        set_ways |= upd_ways(fill_valid_upd[s], SET_W'(i));
+        set_ways |= upd_ways(fill_upd_q[s], SET_W'(i));
       end
-      valid_en[i] = ctrl_icache_clear_i || (|clear_ways) || (|set_ways);
-      valid_next[i] = ctrl_icache_clear_i ? '0 : ((valid_q[i] & ~clear_ways) | set_ways);
-      plru_en[i] = ctrl_icache_clear_i || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
+      valid_en[i] = clear_arrays_q || (|clear_ways) || (|set_ways);
+      valid_next[i] = (clear_arrays_q ? '0 : (valid_q[i] & ~clear_ways)) | set_ways;
+      plru_en[i] = clear_arrays_q || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
     end
   end
 
@@ -424,32 +497,50 @@ module mln_icache
     end else begin
       for (int unsigned i = 0; i < CACHE_SETS; i++) begin
         if (valid_en[i]) valid_q[i] <= valid_next[i];
-        if (plru_en[i]) plru_q[i] <= ctrl_icache_clear_i ? '0 : plru_upd_q.bits;
+        if (plru_en[i]) plru_q[i] <= clear_arrays_q ? '0 : plru_upd_q.bits;
       end
     end
   end
 
   // Set reads
-  // Every read takes the registered pipe update as written. The F2 read also
-  // takes the scrub and fill updates of this cycle, so F3 gets the set as it
-  // will be. Only registered set indices are compared. A pair clear is left
-  // out because it also kills the lookup.
+  // A set is read with the registered updates and a pending clear taken as
+  // written, since they reach the arrays only at the end of the cycle. The
+  // lookup reads its valid bits in F1, so the F2 hit compare starts from
+  // flops, and the updates decided while it is in F2 and F3 are applied from
+  // their registers there. The core's address comes late, so the set of a
+  // waiting probe or replay is read apart and the result is chosen last. A
+  // row write never shares a cycle with an F1 read, so no fill completes in
+  // the F1 cycle. The pair clear itself kills the lookup.
+  logic [1:0][     SET_W-1:0] f1_sets;
+  logic [1:0][CACHE_WAYS-1:0] f1_reads;
+
   always_comb begin
-    logic [CACHE_WAYS-1:0] set_ways;
-    set_ways = '0;
-    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      set_ways |= upd_ways(fill_valid_upd[s], pipe_f2_set);
+    f1_sets[0] = set_of(core_icache_req_i.addr);
+    f1_sets[1] = probe_valid_q ? line_set(probe_line_q) : set_of(replay_issue_addr);
+    for (int unsigned k = 0; k < 2; k++) begin
+      f1_reads[k] = valid_q[f1_sets[k]] & ~upd_ways(valid_upd_copy_q, f1_sets[k]);
+      f1_reads[k] &= ~upd_ways(scrub_upd_copy_q, f1_sets[k]);
+      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+        f1_reads[k] |= upd_ways(fill_upd_copy_q[s], f1_sets[k]);
+      end
     end
-    pipe_f2_scrub_clear = upd_ways(scrub_valid_upd, pipe_f2_set);
-    pipe_f2_valid       = valid_q[pipe_f2_set] & ~upd_ways(valid_upd_q, pipe_f2_set);
-    pipe_f2_valid_next  = (pipe_f2_valid & ~pipe_f2_scrub_clear) | set_ways;
-    pipe_f2_plru_next   = plru_q[pipe_f2_set];
+    pipe_f1_valid = (probe_pick_q || replay_issue_pick) ? f1_reads[1] : f1_reads[0];
+    if (clear_arrays_q) pipe_f1_valid = '0;
+  end
+
+  always_comb begin
+    pipe_f2_fill_ways = '0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      pipe_f2_fill_ways |= upd_ways(fill_valid_upd[s], pipe_f2_set);
+    end
+    pipe_f2_plru_next = plru_q[pipe_f2_set];
     if (plru_upd_q.valid && plru_upd_q.set == pipe_f2_set) pipe_f2_plru_next = plru_upd_q.bits;
   end
 
-  // The scrub check reads the valid bits of its set in F2 and registers them
-  // as they will be in F3, with this cycle's updates and the pipe update that
-  // waits in F3. This keeps the 128-set mux off the path into the clear.
+  // The scrub check reads the valid bits of its set in F2 with the fills of
+  // this cycle, and takes out in F3 what the registered updates clear then.
+  // This keeps the 128-set mux and the F3 decisions off the path into the
+  // clear.
   logic [CACHE_WAYS-1:0] scrub_f2_valid_next;
   logic [CACHE_WAYS-1:0] scrub_f3_valid_q;
 
@@ -457,12 +548,13 @@ module mln_icache
     logic [CACHE_WAYS-1:0] set_ways;
     set_ways = '0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      set_ways |= upd_ways(fill_upd_copy_q[s], scrub_f2_set);
       set_ways |= upd_ways(fill_valid_upd[s], scrub_f2_set);
     end
-    scrub_f2_valid_next = (valid_q[scrub_f2_set] & ~upd_ways(valid_upd_q, scrub_f2_set) &
-                           ~upd_ways(scrub_valid_upd, scrub_f2_set)) | set_ways;
-    if (ctrl_icache_clear_i) scrub_f2_valid_next = '0;
-    scrub_f2_valid_next &= ~upd_ways(valid_upd_next, scrub_f2_set);
+    scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_copy_q, scrub_f2_set);
+    scrub_f2_valid_next &= ~upd_ways(scrub_upd_copy_q, scrub_f2_set);
+    scrub_f2_valid_next |= set_ways;
+    if (ctrl_icache_clear_i || clear_arrays_q) scrub_f2_valid_next = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,7 +562,10 @@ module mln_icache
     else scrub_f3_valid_q <= scrub_f2_valid_next;
   end
 
-  assign scrub_f3_valid = scrub_f3_valid_q;
+  always_comb begin
+    scrub_f3_valid = scrub_f3_valid_q & ~upd_ways(valid_upd_copy_q, scrub_f3_set);
+    scrub_f3_valid &= ~upd_ways(scrub_upd_copy_q, scrub_f3_set);
+  end
 
   // ==========================================================================
   // Next-line probe
@@ -483,17 +578,31 @@ module mln_icache
 
   assign probe_start = pipe_probe && arb_icache_proven_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) probe_valid_q <= 1'b0;
-    else if (kill) probe_valid_q <= 1'b0;
-    else if (probe_start) probe_valid_q <= 1'b1;
-    else if (probe_go) probe_valid_q <= 1'b0;
+  always_comb begin
+    probe_valid_next = probe_valid_q;
+    if (kill) probe_valid_next = 1'b0;
+    else if (probe_start) probe_valid_next = 1'b1;
+    else if (probe_go) probe_valid_next = 1'b0;
   end
 
-  // The probe request leaves out the kill, which clears the valid bit above
+  // The copy selects the F1 address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_valid_q <= 1'b0;
+      probe_pick_q  <= 1'b0;
+    end else begin
+      probe_valid_q <= probe_valid_next;
+      probe_pick_q  <= probe_valid_next;
+    end
+  end
+
+  // The line loads in every cycle without a waiting probe. A probe is
+  // decided only by a fetch that misses in F3, which squashes every younger
+  // fetch, and no fetch enters the pipeline while the probe waits, so the
+  // waiting line is never replaced.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) probe_line_q <= '0;
-    else if (pipe_probe) probe_line_q <= pipe_probe_line;
+    else if (!probe_valid_q) probe_line_q <= pipe_probe_line;
   end
 
   // ==========================================================================
@@ -509,15 +618,15 @@ module mln_icache
       .f1_op_i          (pipe_f1_op),
       .f1_addr_i        (pipe_f1_addr),
       .f1_idx_i         (pipe_f1_idx),
+      .f1_valid_i       (pipe_f1_valid),
       .tag_rdata_i      (tag_rdata),
       .data_rdata_i     (data_rdata),
       .f2_set_o         (pipe_f2_set),
-      .f2_valid_i       (pipe_f2_valid),
-      .f2_valid_next_i  (pipe_f2_valid_next),
+      .f2_fill_ways_i   (pipe_f2_fill_ways),
       .f2_plru_next_i   (pipe_f2_plru_next),
-      .f2_scrub_clear_i (pipe_f2_scrub_clear),
       .f3_set_o         (pipe_f3_set),
-      .last_valid_upd_i (valid_upd_q),
+      .last_valid_upd_i (valid_upd_copy_q),
+      .last_scrub_upd_i (scrub_upd_copy_q),
       .last_plru_upd_i  (plru_upd_q),
       .slot_i           (slot_status),
       .head_refetch_i   (replay_head_entry.refetch),
@@ -574,6 +683,7 @@ module mln_icache
       .tail_idx_o       (replay_tail_idx),
       .accept_ok_o      (replay_accept_ok),
       .issue_valid_o    (replay_issue_valid),
+      .issue_pick_o     (replay_issue_pick),
       .issue_idx_o      (replay_issue_idx),
       .issue_addr_o     (replay_issue_addr),
       .issue_i          (replay_go),
@@ -606,19 +716,11 @@ module mln_icache
   // Fill slots
   // ==========================================================================
 
-  // One beat arrives per cycle, so one pair of encoders serves both slots
-  for (genvar k = 0; k < BEAT_WORDS; k++) begin : g_beat_enc
-    mln_secded_enc u_secded_enc (
-        .data_i(axi_icache_rd_rsp_i.data[k*XLEN+:XLEN]),
-        .code_o(beat_code[k*ECC_CODE_W+:ECC_CODE_W])
-    );
-  end
-
   always_comb begin
     beat       = '0;
     beat.valid = beat_valid;
     beat.error = beat_error;
-    beat.code  = beat_code;
+    beat.data  = axi_icache_rd_rsp_i.data;
   end
 
   for (genvar s = 0; s < FILL_SLOTS; s++) begin : g_slot
@@ -645,6 +747,7 @@ module mln_icache
         .rd_req_o     (icache_arb_rd_req_o[s]),
         .status_o     (slot_status[s]),
         .row_write_o  (slot_row_write[s]),
+        .write_copy_o (slot_write_copy[s]),
         .error_first_o(slot_error_first[s]),
         .busy_o       (slot_busy[s])
     );
@@ -660,35 +763,16 @@ module mln_icache
   // Scrub check
   // ==========================================================================
 
-  // Ways written, or whose valid bit changes, in the sets the scrub check holds
-  always_comb begin
-    scrub_f2_touch = upd_ways(pipe_valid_upd, scrub_f2_set) |
-        upd_ways(scrub_valid_upd, scrub_f2_set);
-    scrub_f3_touch = '0;
-    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      if (slot_write_go[s]) begin
-        if (slot_row_write[s].row[ROW_IDX_W-1:1] == scrub_f2_set) begin
-          scrub_f2_touch[slot_row_write[s].way] = 1'b1;
-        end
-        if (slot_row_write[s].row[ROW_IDX_W-1:1] == scrub_f3_set) begin
-          scrub_f3_touch[slot_row_write[s].way] = 1'b1;
-        end
-      end
-    end
-  end
-
   mln_icache_scrub u_scrub (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .go_i           (scrub_go),
       .row_i          (array_row),
-      .held_read_i    (scrub_held_q),
+      .hold_i         (scrub_hold),
       .tag_rdata_i    (tag_rdata),
       .data_rdata_i   (data_rdata),
       .f2_set_o       (scrub_f2_set),
       .f3_set_o       (scrub_f3_set),
-      .f2_touch_i     (scrub_f2_touch),
-      .f3_touch_i     (scrub_f3_touch),
       .f3_line_valid_i(scrub_f3_valid),
       .slot_i         (slot_status),
       .ready_o        (scrub_ready),
@@ -701,26 +785,43 @@ module mln_icache
   // Responses, events and tokens
   // ==========================================================================
 
+  // The word loads in every cycle, from F3 while it holds a fetch and from
+  // the forwarded beat otherwise, since a fetch is forwarded only while none
+  // is in flight. Whether the word is delivered good is registered apart
+  // and gates the word at the port, so the SECDED decision drives one flop.
+  logic rsp_good_next;
+  logic rsp_good_q;
+
   always_comb begin
-    rsp_next = '0;
+    rsp_next      = '0;
+    rsp_next.data = pipe_f3_fetch ? pipe_deliver_data : fwd_data;
+    rsp_good_next = 1'b0;
     if (pipe_deliver) begin
       rsp_next.valid = 1'b1;
       rsp_next.error = pipe_deliver_error;
-      rsp_next.data  = pipe_deliver_error ? '0 : pipe_deliver_data;
+      rsp_good_next  = !pipe_deliver_error;
     end else if (fwd_valid) begin
       rsp_next.valid = 1'b1;
       rsp_next.error = fwd_error;
-      rsp_next.data  = fwd_error ? '0 : fwd_data;
+      rsp_good_next  = !fwd_error;
     end
     if (kill) rsp_next.valid = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rsp_q <= '0;
-    else rsp_q <= rsp_next;
+    if (!rst_ni) begin
+      rsp_q      <= '0;
+      rsp_good_q <= 1'b0;
+    end else begin
+      rsp_q      <= rsp_next;
+      rsp_good_q <= rsp_good_next;
+    end
   end
 
-  assign icache_core_rsp_o = rsp_q;
+  always_comb begin
+    icache_core_rsp_o      = rsp_q;
+    icache_core_rsp_o.data = rsp_q.data & {XLEN{rsp_good_q}};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

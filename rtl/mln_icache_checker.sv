@@ -47,9 +47,11 @@ module mln_icache_checker
     input logic                    [ FILL_SLOTS-1:0]                 slot_write_go,
     input mln_icache_row_write_t   [ FILL_SLOTS-1:0]                 slot_row_write,
     input mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                 fill_valid_upd,
+    input mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                 fill_upd_q,
     input logic                    [ CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q,
     input logic                    [ CACHE_SETS-1:0][    PLRU_W-1:0] plru_q,
     input mln_icache_valid_upd_t                                     valid_upd_q,
+    input mln_icache_valid_upd_t                                     scrub_upd_q,
     input mln_icache_plru_upd_t                                      plru_upd_q,
     input mln_scrub_req_t                                            scrub_icache_req_i,
     input logic                                                      icache_scrub_ack_o,
@@ -190,7 +192,14 @@ module mln_icache_checker
   logic [CACHE_WAYS-1:0] f3_valid_seen;
   logic [    PLRU_W-1:0] f3_plru_seen;
 
-  assign f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+  always_comb begin
+    f3_valid_seen = valid_q[pipe_f3_set] & ~upd_ways(valid_upd_q, pipe_f3_set);
+    f3_valid_seen &= ~upd_ways(scrub_upd_q, pipe_f3_set);
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      f3_valid_seen |= upd_ways(fill_upd_q[s], pipe_f3_set);
+    end
+  end
+
   assign f3_plru_seen  = (plru_upd_q.valid && plru_upd_q.set == pipe_f3_set) ?
       plru_upd_q.bits : plru_q[pipe_f3_set];
 
@@ -237,7 +246,13 @@ module mln_icache_checker
     end
   end
 
-  assign parity_set_valid = valid_q[parity_set_q] & ~upd_ways(valid_upd_q, parity_set_q);
+  always_comb begin
+    parity_set_valid = valid_q[parity_set_q] & ~upd_ways(valid_upd_q, parity_set_q);
+    parity_set_valid &= ~upd_ways(scrub_upd_q, parity_set_q);
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      parity_set_valid |= upd_ways(fill_upd_q[s], parity_set_q);
+    end
+  end
 
   a_parity_invalidates_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -280,7 +295,13 @@ module mln_icache_checker
       end
     end
 
-    assign line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+    always_comb begin
+      line_set_valid = valid_q[line_set_q] & ~upd_ways(valid_upd_q, line_set_q);
+      line_set_valid &= ~upd_ways(scrub_upd_q, line_set_q);
+      for (int unsigned k = 0; k < FILL_SLOTS; k++) begin
+        line_set_valid |= upd_ways(fill_upd_q[k], line_set_q);
+      end
+    end
 
     a_line_valid_after_fill :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -412,9 +433,11 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .slot_write_go           (slot_write_go),
     .slot_row_write          (slot_row_write),
     .fill_valid_upd          (fill_valid_upd),
+    .fill_upd_q              (fill_upd_q),
     .valid_q                 (valid_q),
     .plru_q                  (plru_q),
     .valid_upd_q             (valid_upd_q),
+    .scrub_upd_q             (scrub_upd_q),
     .plru_upd_q              (plru_upd_q),
     .scrub_icache_req_i      (scrub_icache_req_i),
     .icache_scrub_ack_o      (icache_scrub_ack_o),

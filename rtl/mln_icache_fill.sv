@@ -19,6 +19,7 @@ module mln_icache_fill
     output mln_rd_req_t             rd_req_o,
     output mln_icache_slot_status_t status_o,
     output mln_icache_row_write_t   row_write_o,
+    output mln_icache_write_copy_t  write_copy_o,
     output logic                    error_first_o,
     output logic                    busy_o
 );
@@ -27,31 +28,31 @@ module mln_icache_fill
   // State
   // ==========================================================================
 
-  mln_icache_slot_state_e                   state_q;
-  mln_icache_slot_state_e                   state_next;
-  logic                   [     LINE_W-1:0] line_q;
-  logic                                     half_q;
-  logic                   [      WAY_W-1:0] way_q;
-  mln_rd_class_e                            cls_q;
-  logic                                     error_q;
-  logic                                     error_next;
-  logic                   [ BEAT_CNT_W-1:0] beat_count_q;
-  logic                   [ BEAT_CNT_W-1:0] beat_count_next;
-  logic                   [  LINE_ROWS-1:0] row_pending_q;
-  logic                   [  LINE_ROWS-1:0] row_pending_next;
-  logic                                     row_waited_q;
-  logic                   [BEAT_CODE_W-1:0] first_code_q     [LINE_ROWS];
-  logic                   [BEAT_CODE_W-1:0] second_code_q    [LINE_ROWS];
-  logic                                     tag_parity;
+  mln_icache_slot_state_e                  state_q;
+  mln_icache_slot_state_e                  state_next;
+  logic                   [    LINE_W-1:0] line_q;
+  logic                                    half_q;
+  logic                   [     WAY_W-1:0] way_q;
+  mln_rd_class_e                           cls_q;
+  logic                                    error_q;
+  logic                                    error_next;
+  logic                   [BEAT_CNT_W-1:0] beat_count_q;
+  logic                   [BEAT_CNT_W-1:0] beat_count_next;
+  logic                   [ LINE_ROWS-1:0] row_pending_q;
+  logic                   [ LINE_ROWS-1:0] row_pending_next;
+  logic                                    row_waited_q;
+  logic                   [AXI_DATA_W-1:0] first_data_q     [LINE_ROWS];
+  logic                   [AXI_DATA_W-1:0] second_data_q    [LINE_ROWS];
+  logic                                    tag_parity;
 
-  logic                                     alloc_take;
-  logic                                     grant_take;
-  logic                                     beat_take;
-  logic                                     beat_last;
-  logic                                     row_done;
-  logic                                     done_row;
-  logic                                     write_sel;
-  logic                                     row_written;
+  logic                                    alloc_take;
+  logic                                    grant_take;
+  logic                                    beat_take;
+  logic                                    beat_last;
+  logic                                    row_done;
+  logic                                    done_row;
+  logic                                    write_sel;
+  logic                                    row_written;
 
   assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state_q == SLOT_IDLE);
   assign grant_take  = grant_i && (state_q == SLOT_REQ) && !clear_i;
@@ -162,13 +163,13 @@ module mln_icache_fill
 
     always_ff @(posedge clk_i) begin
       if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW)) begin
-        first_code_q[r] <= beat_i.code;
+        first_data_q[r] <= beat_i.data;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW + 1)) begin
-        second_code_q[r] <= beat_i.code;
+        second_data_q[r] <= beat_i.data;
       end
     end
   end
@@ -177,6 +178,45 @@ module mln_icache_fill
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) row_waited_q <= 1'b0;
     else row_waited_q <= |(row_pending_q & row_pending_next);
+  end
+
+  // Copies for the write data
+  // The wide data muxes of the slot and of the ways are selected by copies
+  // of the row state, so the flops that schedule the write and address the
+  // macros keep a small load. The row select has one copy for each word.
+  logic                   [ROW_WORDS-1:0] data_row_q;
+  mln_icache_write_copy_t                 write_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_row_q   <= '1;
+      write_copy_q <= '0;
+    end else begin
+      data_row_q          <= {ROW_WORDS{!row_pending_next[0]}};
+      write_copy_q.valid  <= |row_pending_next;
+      write_copy_q.waited <= |(row_pending_q & row_pending_next);
+      if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
+    end
+  end
+
+  // Row encode
+  // The beats are kept as they arrive and the row on offer is encoded on its
+  // way to the macros, which keeps the encoders off the R data input path.
+  logic [ROW_BITS-1:0] row_code;
+
+  for (genvar k = 0; k < ROW_WORDS; k++) begin : g_row_enc
+    localparam int unsigned BEAT = k / BEAT_WORDS;
+    localparam int unsigned PART = k % BEAT_WORDS;
+
+    logic [XLEN-1:0] word;
+
+    assign word = BEAT == 0 ? first_data_q[data_row_q[k]][PART*XLEN+:XLEN] :
+        second_data_q[data_row_q[k]][PART*XLEN+:XLEN];
+
+    mln_secded_enc u_secded_enc (
+        .data_i(word),
+        .code_o(row_code[k*ECC_CODE_W+:ECC_CODE_W])
+    );
   end
 
   mln_tag_parity u_tag_parity (
@@ -215,8 +255,10 @@ module mln_icache_fill
     row_write_o.tag_write = !write_sel;
     row_write_o.last      = write_sel;
     row_write_o.tag_entry = {tag_parity, line_tag(line_q)};
-    row_write_o.data      = {second_code_q[write_sel], first_code_q[write_sel]};
+    row_write_o.data      = row_code;
   end
+
+  assign write_copy_o = write_copy_q;
 
   assign busy_o = (state_q == SLOT_FILL);
 
