@@ -364,6 +364,11 @@ Test                                      Checks                                
                                           scrub read is acknowledged by the golden file during a
                                           restore or an initialisation (its bound checker), and
                                           every reset ends in RUN.
+``top_golden_flip_storm``,                single flips in x register words every 50 to 300 cycles   exists
+``top_golden_flip_storm_full``            while every record writes an x register, and a rollback
+                                          every 150 to 300 records, at N = 1 in the full build.
+                                          Every restore holds the logged state, each flip is
+                                          reported at most once and none as a double error.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    exists
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
