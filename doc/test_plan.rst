@@ -88,9 +88,11 @@ Test                                Checks                                      
 ``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles
                                     later by a fetch of the same word, of the other half line
                                     or of another line of the set, or by a forced scrubber
-                                    read of the row. A fetch accepted after the invalidating
-                                    read is answered only from a refill that started after
-                                    it, with the memory word, and the fault is reported once.
+                                    read of the row, also while a prefetch into the set
+                                    lands. A fetch accepted after the invalidating read is
+                                    answered only from a refill that started after it, with
+                                    the memory word. The fault is reported once, also by
+                                    fetches of the set's lines made afterwards.
 ``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
 ``scrubber_interval_64``,           merge against models of the cache and golden file, in
 ``scrubber_interval_large``         both builds, at N = 1, 64 and 65535

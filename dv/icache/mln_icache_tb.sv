@@ -199,6 +199,7 @@ module mln_icache_tb;
   cycle_t                              guard_refill         [    line_t];
   int                                  guard_checked;
   cycle_t                              guard_accept;
+  line_t                               guard_exempt;
 
   // ==========================================================================
   // Failure reporting
@@ -449,6 +450,9 @@ module mln_icache_tb;
   // ==========================================================================
 
   function automatic bit guarded(input line_t line);
+    if (line == guard_exempt) begin
+      return 1'b0;
+    end
     if (guard_by_set) begin
       return set_of_line(line) == set_of_line(guard_line);
     end
@@ -3422,8 +3426,11 @@ module mln_icache_tb;
     FOLLOW_SAME_WORD,
     FOLLOW_OTHER_HALF,
     FOLLOW_OTHER_LINE,
-    FOLLOW_SCRUB_READ
+    FOLLOW_SCRUB_READ,
+    FOLLOW_FILLING_LINE
   } mln_invalidate_follow_e;
+
+  localparam mln_invalidate_follow_e FILL_FOLLOWERS[2] = '{FOLLOW_SAME_WORD, FOLLOW_FILLING_LINE};
 
   function automatic longint unsigned fetch_error_events();
     return stat_events[EVT_DATA_SINGLE] + stat_events[EVT_DATA_DOUBLE] + stat_events[EVT_TAG_PARITY];
@@ -3433,13 +3440,15 @@ module mln_icache_tb;
   // or forced scrubber read of the same set follows offset steps later.
   task automatic invalidate_case(input mln_invalidate_cause_e cause,
                                  input mln_invalidate_follow_e follow, input int offset,
-                                 input int set);
+                                 input int set, input int fill_beat = -1);
     bit              by_scrub = cause inside {CAUSE_SCRUB_DATA, CAUSE_SCRUB_TAG};
     bit              tag_fault = cause inside {CAUSE_TAG, CAUSE_SCRUB_TAG};
     int              word = $urandom_range(WORDS_PER_LINE - 1);
     addr_t           line_a = hot_addr(0, set, word);
     addr_t           other_half = hot_addr(0, set, (word + 4) % WORDS_PER_LINE);
     addr_t           line_b = hot_addr(1, set, $urandom_range(WORDS_PER_LINE - 1));
+    addr_t           line_c = hot_addr(2, set, 0);
+    int              fill_slot = -1;
     addr_t           target;
     string           label;
     longint unsigned fetch_events;
@@ -3450,9 +3459,25 @@ module mln_icache_tb;
     bit              done;
 
     label = $sformatf("%s then %s at +%0d", cause.name(), follow.name(), offset);
+    if (fill_beat >= 0) begin
+      label = $sformatf("%s, prefetch beats from +%0d", label, fill_beat);
+    end
     warm(line_a);
     warm(line_b);
     tick(int'(SETTLE_CYCLES));
+
+    // Line C of the set prefetched behind a miss in the set before, its
+    // beats held back for the script
+    if (fill_beat >= 0) begin
+      addr_t line_d = hot_addr(2, set - 1, 0);
+      manual_beats = 1'b1;
+      fetch(line_d);
+      wait_burst(line_d, 0);
+      wait_burst(line_c, 0);
+      script_rest(slot_of(line_d));
+      wait_script();
+      fill_slot = slot_of(line_c);
+    end
 
     // Fault in line A, data bits only so that a stale word shows in the answer
     case (cause)
@@ -3470,6 +3495,7 @@ module mln_icache_tb;
     guard_line    = line_of(line_a);
     guard_trigger = line_a;
     guard_row     = by_scrub ? int'(row_of(line_a)) : -1;
+    guard_exempt  = line_of(line_c);
     guard_from    = 0;
     guard_checked = 0;
     guard_refill.delete();
@@ -3480,13 +3506,17 @@ module mln_icache_tb;
 
     // Invalidating read in step 0, the follower in step offset
     case (follow)
-      FOLLOW_SAME_WORD:  target = line_a;
-      FOLLOW_OTHER_HALF: target = other_half;
-      default:           target = line_b;
+      FOLLOW_SAME_WORD:    target = line_a;
+      FOLLOW_OTHER_HALF:   target = other_half;
+      FOLLOW_FILLING_LINE: target = line_c;
+      default:             target = line_b;
     endcase
     scrub_read = '{valid: 1'b1, forced: 1'b1, row: row_of(line_a)};
-    for (int i = 0; i <= offset; i++) begin
+    for (int i = 0; i <= offset || fill_slot >= 0 && i < fill_beat + FILL_BEATS; i++) begin
       mln_script_step_t step = '{slot: -1, scrub: '0, fetch: 1'b0, fetch_addr: '0};
+      if (fill_slot >= 0 && i >= fill_beat && i < fill_beat + FILL_BEATS) begin
+        step.slot = fill_slot;
+      end
       if (i == 0 && by_scrub) begin
         step.scrub = scrub_read;
       end else if (i == 0) begin
@@ -3502,6 +3532,17 @@ module mln_icache_tb;
       script.push_back(step);
     end
     wait_script();
+    manual_beats = 1'b0;
+    wait_idle();
+    tick(int'(SCRUB_WINDOW));
+    guard_armed = 1'b0;
+
+    // A lost invalidate would show as a second report or a stale word
+    fetch(line_a);
+    fetch(line_b);
+    if (fill_slot >= 0) begin
+      fetch(line_c);
+    end
     wait_idle();
     tick(int'(SCRUB_WINDOW));
 
@@ -3517,12 +3558,11 @@ module mln_icache_tb;
       fail($sformatf("%s: the invalidating read was never taken", label));
     end
     expect_count($sformatf("%s: followers checked", label), guard_checked,
-                 follow == FOLLOW_SCRUB_READ ? 0 : 1);
+                 follow inside {FOLLOW_SCRUB_READ, FOLLOW_FILLING_LINE} ? 0 : 1);
     if (guard_checked != 0) begin
       $display("%s: %s, follower accepted %0d cycles after the invalidating read", test_name,
                label, guard_accept - guard_from + 1);
     end
-    guard_armed = 1'b0;
   endtask
 
   // Each kind of invalidate followed in each of the next cycles by a fetch
@@ -3546,6 +3586,22 @@ module mln_icache_tb;
                           set);
           set = (set + 1) % CACHE_SETS;
           cases++;
+        end
+      end
+    end
+
+    // The same with a prefetch into the set landing around the invalidate,
+    // on odd sets so that each miss before them is new
+    set = 1;
+    for (int cause = CAUSE_DATA_SINGLE; cause <= CAUSE_SCRUB_TAG; cause++) begin
+      foreach (FILL_FOLLOWERS[k]) begin
+        for (int fill_beat = 0; fill_beat <= 2; fill_beat += 2) begin
+          for (int offset = 1; offset <= 3; offset++) begin
+            invalidate_case(mln_invalidate_cause_e'(cause), FILL_FOLLOWERS[k], offset, set,
+                            fill_beat);
+            set = (set + 2) % CACHE_SETS;
+            cases++;
+          end
         end
       end
     end
