@@ -165,10 +165,13 @@ module mln_golden_file
   logic                   count_sum_single;
   logic                   count_sum_double;
 
+  // The count is cleared over the initialisation from the cycle after the
+  // pulse, which keeps the pulse off its wide registers. The initialisation
+  // rewrites whatever the count writes in the cycle of the pulse.
   mln_golden_count u_count (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
-    .file_count_init_i          (init_start || init_active_q),
+    .file_count_init_i          (init_active_q),
     .file_count_increment_i     (pc_write),
     .file_count_fold_block_i    (ctrl_golden_restore_i),
     .file_count_fix_i           (count_fix),
