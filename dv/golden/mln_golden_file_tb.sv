@@ -1025,6 +1025,21 @@ module mln_golden_file_tb;
       restore_check(0);
     end
 
+    // Single errors in the last word sent before the cut and in the words in
+    // flight behind it. Only the words sent are reported and written back.
+    for (int round = 0; round < 16; round++) begin
+      int cut;
+      commit_burst($urandom_range(10, 100), 20);
+      idle($urandom_range(0, 5));
+      cut = $urandom_range(1, 78);
+      for (int target = cut - 1; target <= cut + 1; target++) begin
+        flip(target, $urandom_range(0, ECC_CODE_W - 1));
+      end
+      restore_check(cut);
+      idle($urandom_range(0, 3));
+      restore_check(0);
+    end
+
     // Level low for a single cycle between two streams
     @(posedge clk);
     #1;
