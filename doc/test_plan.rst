@@ -219,7 +219,9 @@ Test                                Checks                                      
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists
-                                    again from target 0
+                                    again from target 0, with single errors in the last word
+                                    sent and the two behind it, reported and written back only
+                                    when sent
 ``golden_reset``                    block reset in mid-restore and mid-initialisation, with    exists
                                     restore, scrub and initialisation requests in the first
                                     cycle after it
