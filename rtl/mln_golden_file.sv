@@ -40,9 +40,9 @@ module mln_golden_file
   localparam int unsigned RF_IDX_W  = $clog2(RF_ROWS);
   localparam int unsigned CSR_IDX_W = CSR_WORDS > 1 ? $clog2(CSR_WORDS) : 1;
 
-  localparam logic [RESTORE_TARGET_W-1:0] CSR_BASE     = RESTORE_TARGET_W'(RF_ROWS);
-  localparam logic [RESTORE_TARGET_W-1:0] COUNT_TARGET = RESTORE_TARGET_W'(RF_ROWS + CSR_WORDS);
-  localparam logic [RF_IDX_W-1:0]         INIT_LAST_ROW = RF_IDX_W'(RF_ROWS - 1);
+  localparam logic [RESTORE_TARGET_W-1:0] CSR_BASE      = RESTORE_TARGET_W'(RF_ROWS);
+  localparam logic [RESTORE_TARGET_W-1:0] COUNT_TARGET  = RESTORE_TARGET_W'(RF_ROWS + CSR_WORDS);
+  localparam logic [        RF_IDX_W-1:0] INIT_LAST_ROW = RF_IDX_W'(RF_ROWS - 1);
 
   function automatic logic is_rf_target(input logic [RESTORE_TARGET_W-1:0] target);
     return (target != RESTORE_PC) && (target < CSR_BASE);
@@ -66,8 +66,8 @@ module mln_golden_file
   // Initialisation
   // ==========================================================================
 
-  logic                       init_start;
-  logic                       init_active_q;
+  logic                init_start;
+  logic                init_active_q;
   logic [RF_IDX_W-1:0] init_row_q;
 
   assign init_start = ctrl_golden_init_i;
