@@ -876,10 +876,12 @@ the earliest, against 17 in the base build.
 
 *(rollback build)* The golden state is x1 to x31, f0 to f31, the 16 CSR
 slots, the next PC and the retire count, 81 words in all. Each word is a
-(72,64) SECDED codeword. It is written only by committed records: a register
-write to its word, a CSR write to its slot, the final record's ``next_pc`` to
-the PC word, and one count per committed instruction. A write to x0 is
-ignored.
+(72,64) SECDED codeword. Its value changes only by committed records: a
+register write to its word, a CSR write to its slot, the final record's
+``next_pc`` to the PC word, and one count per committed instruction. A write
+to x0 is ignored. Besides these, a word with a single-bit error is written
+back corrected, with its own value, by the restore stream and the scrubber
+(sections 6.6.3 and 6.6.4).
 
 After each block reset and each pair reset all 81 words are written with
 defined values and valid check bits: the pair's reset vector
