@@ -687,33 +687,35 @@ proof, and vary by a factor of two between runs.
 =============================  =======================  ==============  ========  =====================================
 Run                            Netlist                  Cells           Run time  Result
 =============================  =======================  ==============  ========  =====================================
-equivalence of the top         full top, synthesized    193,328 and 72  574 s     proved, control rule off, every clock
+equivalence of the top         full top, synthesized    188,291 and 72  309 s     proved, control rule off, every clock
                                                         macros                    and clear pin traced
-equivalence, routed            ``mln_fill_arbiter``     2,495           3 s       proved
-equivalence, routed            ``mln_axi_master``       4,747           3 s       proved
-equivalence, routed            ``mln_fault_unit``       20,035          13 s      proved
-equivalence, routed            ``mln_scrubber``         580             2 s       proved
-equivalence, routed            ``mln_pair_ctrl``        679             1 s       proved
-equivalence, routed            ``mln_commit_queue``     6,933           3 s       proved
-equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
-equivalence, routed            ``mln_store_buffer``     8,885           7 s       proved
-equivalence, routed            ``mln_golden_file``      14,363          14 s      proved
-                                                        and 2 macros
-equivalence, routed            ``mln_icache``           32,684          18 s      proved
-                                                        and 16 macros
-netlist ``program_all``        full top, synthesized    193,328 and 72  43 s      passed, 42,096 cycles, 42,230 checked
+equivalence, routed            ``mln_fill_arbiter``     2,495           7 s       proved
+equivalence, routed            ``mln_axi_master``       4,747           5 s       proved
+equivalence, routed            ``mln_fault_unit``       20,035          26 s      proved
+equivalence, routed            ``mln_scrubber``         580             4 s       proved
+equivalence, routed            ``mln_pair_ctrl``        679             4 s       proved
+equivalence, routed            ``mln_commit_queue``     6,933           9 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,365           6 s       proved
+equivalence, routed            ``mln_store_buffer``     8,885           24 s      proved
+equivalence, routed            ``mln_golden_file``      14,363          92 s      not equivalent, laid out
+                                                        and 2 macros              before the last RTL change
+equivalence, routed            ``mln_icache``           32,684          186 s     not equivalent, laid out
+                                                        and 16 macros             before the last RTL change
+netlist ``program_all``        full top, synthesized    188,291 and 72  29 s      passed, 42,096 cycles, 42,230 checked
                                                         macros                    for unknown outputs
-netlist ``rollback_programs``  as above                 as above        38 s      passed, 34 rollbacks, 43,796 cycles
+netlist ``rollback_programs``  as above                 as above        28 s      passed, 34 rollbacks, 43,796 cycles
                                                                                   checked
-netlist ``reset_pair``         as above                 as above        56 s      passed, 60,604 cycles checked
-netlist without reset          as above                 as above        15 s      passed, unknown outputs reported in
+netlist ``reset_pair``         as above                 as above        32 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        8 s       passed, unknown outputs reported in
                                                                                   all 1,993 cycles checked
 =============================  =======================  ==============  ========  =====================================
 
-The routed netlists are those of the ten layout runs of this release, made
-from the same RTL. The proofs do not depend on timing, so they also hold for
-the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``). The
-logic of ``mln_pair`` and of the top outside these units (the shadow delay
+The routed netlists are those of the ten layout runs, made before the last
+changes of the cache and the golden file. All ten were proved equal to the RTL
+they were laid out from, and eight of them are equal to this release's RTL.
+The cache and the golden file must be laid out again and proved. The proofs
+do not depend on timing, so they also hold for the runs that miss their clock.
+The logic of ``mln_pair`` and of the top outside these units (the shadow delay
 lines, the port gating and the reset synchronizer) is in no layout run, and
 only the proof of the synthesized top covers it.
 
@@ -725,8 +727,8 @@ therefore not checked by that proof. In their place, ``make equiv-top`` traces
 every clock and clear pin of the netlist back through buffers and inverters
 (``scripts/netlist_controls.py``) and fails unless each clock pin reaches
 ``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
-only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
-22,658 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+only ``rst_ni`` clears. On this release all 42,686 clock pins reach ``clk_i``,
+20,430 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
 rest are tied. The unit proofs keep the rule, since no unit holds the
 synchronizer.
 
