@@ -371,6 +371,11 @@ Test                                      Checks                                
                                           every 150 to 300 records, at N = 1 in the full build.
                                           Every restore holds the logged state, each flip is
                                           reported at most once and none as a double error.
+``top_golden_reset_writeback``            full build at N = 1: a loop that writes x1 to x4 in       exists
+                                          every record, single flips in the other x register
+                                          words, each followed by a software pair reset up to 700
+                                          cycles later, while scrub write-backs wait for the write
+                                          port. Every restore after a reset holds the reset state.
 ``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    exists
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores

@@ -612,6 +612,7 @@ endtask
 `include "tests/test_mismatch_storm.svh"
 `include "tests/test_scrub_reset_restore.svh"
 `include "tests/test_golden_flip_storm.svh"
+`include "tests/test_golden_reset_writeback.svh"
 
 task automatic run_rollback_review_test(string name, output bit found);
   found = 1'b1;
@@ -634,6 +635,7 @@ task automatic run_rollback_review_test(string name, output bit found);
     "mismatch_storm_busy":        test_mismatch_storm(1'b1);
     "scrub_reset_restore":        test_scrub_reset_restore();
     "golden_flip_storm":          test_golden_flip_storm();
+    "golden_reset_writeback":     test_golden_reset_writeback();
     default:                      found = 1'b0;
   endcase
   if (found && corner_probe_errors != 0) begin
