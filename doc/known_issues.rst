@@ -30,9 +30,25 @@ Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3
 2  Failing Tests
 ================
 
-No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
-empty. The runner reads that file, reports the tests listed in it as known
-issues and does not fail the run on them.
+The tests below fail today and are listed in ``dv/known_fail.list``. The
+runner reports them as known issues and does not fail the run on them. Each
+comes from a review of later changes (section 5 of the design review).
+
+=========================================  ================================================================
+Test                                       Reason
+=========================================  ================================================================
+``golden_restore_held``                    A register write-back held behind a commit lands only after the
+                                           scrub write-backs of the last two reads before the restore
+                                           level rises, so the first restore word comes in r+5 against the
+                                           r+4 of section 6.6.1.
+``icache_scrub_tag_fill_end``              A scrubber tag finding clears every way of the set one cycle
+                                           after its decision. A fill that wrote its last row in the cycle
+                                           after the read is cleared with them, although section 9.2 skips
+                                           a way filled after the read.
+``top_target_restart_120_stores``,         With the drain cycles in which verified stores wait for AW or W
+``top_target_restart_120_stores_full``     behind other pairs counted in, a restart takes 145 and 146
+                                           cycles on seeds 19 and 32 of the busy run.
+=========================================  ================================================================
 
 3  Missed Targets
 =================
@@ -79,9 +95,10 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            writes, as part of the AXI drain. Under the random backpressure
                                            of the program tests the figure is at most 93 cycles
                                            (``top_target_restart_120_busy``). With those waits counted in,
-                                           a restart took up to 116 cycles in that test and 139 in an
-                                           earlier program test, so the time a pair is out of service
-                                           depends on the write traffic of the other pairs.
+                                           a restart took up to 116 cycles in that test, 139 in an earlier
+                                           program test and 146 in ``top_target_restart_120_stores_full``,
+                                           so the time a pair is out of service depends on the write
+                                           traffic of the other pairs.
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Bounded golden file proofs                 ``golden_stream.sby`` and ``golden_value.sby`` are bounded at

@@ -91,6 +91,9 @@ Test                                Checks                                      
                                     read of the row. A fetch accepted after the invalidating
                                     read is answered only from a refill that started after
                                     it, with the memory word, and the fault is reported once.
+``icache_scrub_tag_fill_end``       a forced scrubber read finding a bad tag, in the cycle of  fails
+                                    one of the beats of a fill to another way of the set or
+                                    one cycle after the last, and a fetch of the new line
 ``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
 ``scrubber_interval_64``,           merge against models of the cache and golden file, in
 ``scrubber_interval_large``         both builds, at N = 1, 64 and 65535
@@ -216,6 +219,9 @@ Test                                Checks                                      
 ``golden_scrub_port``               register write-back that meets one to six commits to       exists
                                     other registers waits and lands, or is cancelled by a
                                     commit to its own register
+``golden_restore_held``             a held register write-back and scrub write-backs in the    fails
+                                    two cycles after the rise of the restore level, and the
+                                    first restore word by r+4
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists
@@ -381,6 +387,8 @@ Test                                      Checks                                
 ``top_target_restart_120_busy``,          the same target under the random backpressure of the      exists
 ``top_target_restart_120_busy_full``      program tests, with verified stores waiting for AW or W
                                           in some drains, counted as AXI drain
+``top_target_restart_120_stores``,        the busy runs of seeds 19 and 32 with the drain waits     fails
+``top_target_restart_120_stores_full``    of verified stores counted in the figure
 ``top_rollback_retry_limit``              four faults on one instruction: retry count 1 to 3,       exists
                                           then HELD with ``irq_fatal_o`` and ``EVT_HELD``, the
                                           other pairs run on, and a pair reset reruns the program

@@ -985,6 +985,64 @@ module mln_golden_file_tb;
     end
   endtask
 
+  // A write-back held behind a record for another register, with scrub
+  // write-backs in the two cycles after the rise of the level. The stream
+  // still starts within its latency.
+  task automatic test_restore_held();
+    for (int round = 0; round < 4; round++) begin
+      int          targets[3];
+      int          other;
+      int unsigned ack_cycles[3];
+      logic [ECC_CHECK_W-1:0] syndromes[3];
+
+      commit_burst(20, 10);
+      idle(8);
+      targets[0] = random_target(0);
+      targets[1] = 1 + targets[0] % 63;
+      targets[2] = 1 + targets[1] % 63;
+      other      = 1 + targets[2] % 63;
+      foreach (targets[index]) begin
+        flip(targets[index], $urandom_range(0, ECC_CODE_W - 1));
+        syndromes[index] = ref_syndrome[targets[index]];
+      end
+      seen_events.delete();
+
+      // Requests in cycles a to a+2, and a record for another register on
+      // the commit port in a+1, so it writes in the first write-back cycle
+      @(posedge clk);
+      #1;
+      for (int step = 0; step < 3; step++) begin
+        scrub_req.valid  = 1'b1;
+        scrub_req.target = RESTORE_TARGET_W'(targets[step]);
+        commit           = step == 1 ? record_for(other) : '0;
+        ack_cycles[step] = cycle;
+        @(negedge clk);
+        if (!scrub_ack) fail("scrub not acknowledged at once");
+        @(posedge clk);
+        #1;
+        if (step == 1) ref_commit(commit);
+      end
+      scrub_req = '0;
+      commit    = '0;
+
+      // Every found error is written back before the first word is read
+      foreach (targets[index]) ref_clear_flips(targets[index]);
+      restore_check(0, 1'b1);
+      foreach (targets[index]) begin
+        bit found;
+        found = 1'b0;
+        foreach (seen_events[event_index]) begin
+          if (seen_events[event_index].cycle == ack_cycles[index] + 2
+              && int'(seen_events[event_index].finding.set) == targets[index]
+              && seen_events[event_index].finding.syndrome === syndromes[index]) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) fail($sformatf("no scrub event for target %0d", targets[index]));
+      end
+    end
+  endtask
+
   task automatic test_scrub_double();
     for (int kind = 0; kind < 5; kind++) begin
       int          target;
@@ -1134,6 +1192,7 @@ module mln_golden_file_tb;
       "scrub_cancel": test_scrub_cancel();
       "scrub_double": test_scrub_double();
       "scrub_port":   test_scrub_port();
+      "restore_held": test_restore_held();
       "cut":          test_cut();
       "reset":        test_reset();
       "random":       test_random();

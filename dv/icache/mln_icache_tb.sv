@@ -2911,6 +2911,55 @@ module mln_icache_tb;
     expect_count("scrubber reads", stat_scrub_reads, 2 * variant);
   endtask
 
+  // A forced scrubber read of a set with a bad tag in one way, in the cycle
+  // of one of the beats of a fill to another way of that set or in the cycle
+  // after the last one. The fill ends after the read, so the scrubber skips
+  // its way and the new line stays valid.
+  task automatic test_scrub_tag_fill_end();
+    quick_grants();
+    for (int late = -3; late < 2; late++) begin
+      addr_t           old_addr = hot_addr(1, 40 + 2 * (late + 3), 0);
+      addr_t           new_addr = hot_addr(2, 40 + 2 * (late + 3), 0);
+      longint unsigned scrub_tags;
+      longint unsigned fills;
+      int              slot;
+      bit              done;
+
+      warm(old_addr);
+      manual_beats = 1'b1;
+      fetch(new_addr);
+      wait_burst(new_addr, 0);
+      slot = slot_of(new_addr);
+      flip_tag(old_addr, done);
+      if (!done) begin
+        fail("could not locate the way of the resident line");
+      end
+      scrub_tags = stat_events[EVT_SCRUB_TAG];
+      for (int i = 0; i < FILL_BEATS + 1; i++) begin
+        mln_script_step_t step = '{slot: -1, scrub: '0, fetch: 1'b0, fetch_addr: '0};
+        if (i < FILL_BEATS) begin
+          step.slot = slot;
+        end
+        if (i == FILL_BEATS - 1 + late) begin
+          step.scrub = '{valid: 1'b1, forced: 1'b1, row: row_of(old_addr)};
+        end
+        script.push_back(step);
+      end
+      wait_script();
+      manual_beats = 1'b0;
+      wait_idle();
+      tick(int'(SCRUB_WINDOW));
+      expect_count($sformatf("scrubber tag events (late %0d)", late),
+                   stat_events[EVT_SCRUB_TAG] - scrub_tags, 1);
+
+      fills = stat_fills[RD_CLASS_DEMAND] + stat_fills[RD_CLASS_REFETCH];
+      fetch(new_addr + 8);
+      wait_idle();
+      expect_count($sformatf("fills of the line that ended after the read (late %0d)", late),
+                   stat_fills[RD_CLASS_DEMAND] + stat_fills[RD_CLASS_REFETCH] - fills, 0);
+    end
+  endtask
+
   // A fault found by the scrubber and a fetch of the same word close to it.
   // Exactly one of them reports it, and only a report by the fetch refetches.
   task automatic test_scrub_then_fetch(input bit data_fault);
@@ -3660,6 +3709,7 @@ module mln_icache_tb;
       "error_ways":            test_error_ways();
       "refetch_error_beats":   test_refetch_error_beats();
       "invalidate_next":       test_invalidate_next();
+      "scrub_tag_fill_end":    test_scrub_tag_fill_end();
       default:                 $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -72,4 +72,10 @@ task automatic test_target_restart_120(bit backpressure = 1'b0);
   if (restart_worst > RESTART_TARGET) begin
     fail($sformatf("restart took %0d cycles, target %0d", restart_worst, RESTART_TARGET));
   end
+  // The drain waits of verified stores that no AXI transfer holds yet are
+  // counted in with RESTART_COUNT_STORES
+  if ($test$plusargs("RESTART_COUNT_STORES") && restart_worst_issued > RESTART_TARGET) begin
+    fail($sformatf("restart took %0d cycles with the waits of verified stores, target %0d",
+                   restart_worst_issued, RESTART_TARGET));
+  end
 endtask
