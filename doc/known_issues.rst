@@ -31,12 +31,17 @@ Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3
 ================
 
 The tests below fail today and are listed in ``dv/known_fail.list``. The
-runner reports them as known issues and does not fail the run on them. Each
-comes from a review of later changes (section 5 of the design review).
+runner reports them as known issues and does not fail the run on them.
 
 =========================================  ================================================================
 Test                                       Reason
 =========================================  ================================================================
+``top_scrub_reset_restore``                In the full build, a software pair reset written in RESTORE lets
+                                           the golden file acknowledge a scrub read during the restore
+                                           level or the initialisation that follows, which section 6.6.4
+                                           forbids. A scrub write-back that lands after the initialisation
+                                           could put an old value back into the reset state, which no test
+                                           has shown yet.
 ``golden_restore_held``                    A register write-back held behind a commit lands only after the
                                            scrub write-backs of the last two reads before the restore
                                            level rises, so the first restore word comes in r+5 against the
@@ -168,10 +173,4 @@ Scope of the netlist test                  Three tests (``program_all``, ``rollb
                                            ``reset_pair``) run on the synthesized netlist, without timing
                                            and without array or golden flips, since the backdoor needs the
                                            RTL hierarchy. The routed netlists are not simulated.
-Cache flop copies without reset            The cache drives its wide selects (F1 address, fill write data,
-                                           scrub event fields) and its set-read bypasses from copies of
-                                           control flops. The copies have no reset, so that synthesis
-                                           keeps them apart from the flops they copy, and they hold known
-                                           values only from the second clock edge in reset. A test from X
-                                           must therefore clock the block during reset.
 =========================================  ================================================================
