@@ -219,3 +219,62 @@ L6    Section 7.3 said that a pair reset into an      low       The sentence now
       block reset or a reset of every pair no pair              stated.
       is proven and the hold does not act.
 ====  ==============================================  ========  ==============================================  ============================================
+
+5.1  Registered Cache Updates, Golden Write-Backs and the Restart Rule
+-----------------------------------------------------------------------
+
+A later release changed four parts of the design: the cache writes every
+invalidation and every completed fill into its valid bits one cycle after the
+decision and bypasses the pending updates into the set reads, the golden file
+writes corrected words back during a restore and holds a register write-back
+that loses the write port, the restart figure of section 14 leaves out the
+drain cycles of verified stores waiting for the write channel, and the pair
+controller drives the read requests from a copy of its RUN flop. These
+changes were reviewed by a reviewer who had no part in them, with the
+requirements and the changed RTL and specification.
+
+For the cache, the cases worked through were a pending invalidation with a
+fill of the same set ending one cycle before, in or after the decision, two
+invalidations in successive cycles, a scrubber finding and a fetch or probe
+error on the same set, a pair clear and a reset with updates pending, and
+lookups in F1, F2 and F3 around each of them. For the golden file they were a
+held write-back across a mismatch, DRAIN, RESTORE, an initialisation and a
+commit to its own register, and a restore write-back against a level drop, a
+double-error cut and a pair reset. The RUN flop copy has the same next state
+and reset as the flop it copies, and no fault was found in it. The table
+below gives the faults that were shown.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+M1    Single errors in three register words A, C      low       Not fixed in main at this review. Either the    ``golden_restore_held`` (known issue)
+      and D are scrubbed in cycles a to a+2, and a              held write-back goes ahead of a new scrub
+      record for register B is written in a+2.                 write-back, or no scrub read is acknowledged
+      write-back is held, and C's and D's take the              while one is held, or section 6.6.1 gives
+      port in a+3 and a+4. The level rises in a+3               r+5 and the restore timing of section 6.5
+      (r). The held write lands in r+2 and the                  grows by one cycle.
+      first restore word comes in r+5, where
+      section 6.6.1 gives r+4 at the latest. The
+      scrubber reads the golden file in DRAIN, so
+      this can happen at the top.
+M2    Set S holds line L0 with a bad tag, and L1 is   low       Not fixed in main at this review. A tag         ``icache_scrub_tag_fill_end``
+      filled into another way of S. A forced                    finding could clear only the ways that no       (known issue)
+      scrubber read of S is taken in the cycle of               fill slot holds, since a slot holds its way
+      L1's last beat, or one cycle later. L1's last             until the cycle after its last row write. The
+      row is written in the read's F2 cycle, and                window existed before the updates were
+      the tag finding clears every way of S one                 registered.
+      cycle after F3, L1 included. The next fetch
+      of L1 misses and fills again, where section
+      9.2 skips a way filled after the read.
+M3    Under the random backpressure of the program    medium    Not decided in main at this review. The rule    ``top_target_restart_120_stores``,
+      tests (seed 32, full build), pair 0 takes 206             was widened after a 139-cycle result. Either    ``top_target_restart_120_stores_full``
+      cycles from the mismatch to the shadow                    the drain stops waiting for verified stores     (known issues)
+      release, with 60 DRAIN cycles of reads or                 that have not reached AW, which keep their
+      issued stores and 55 in which verified                    order in the store buffer, or the previous
+      stores wait for AW behind other pairs. The                rule is restored and the miss listed, or
+      figure is 91 by the rule of section 14 and                section 14 states the reading of the AXI
+      146 with those waits counted (145 on seed 19,             drain with a reason of its own.
+      rollback build). The wait comes from the
+      drain rule and the other pairs' writes, not
+      from an AXI transfer of the pair.
+====  ==============================================  ========  ==============================================  ============================================
