@@ -249,11 +249,11 @@ Row   Failing case                                    Severity  Fix             
 ====  ==============================================  ========  ==============================================  ============================================
 M1    Single errors in three register words A, C      low       Not fixed in main at this review. Either the    ``golden_restore_held`` (known issue)
       and D are scrubbed in cycles a to a+2, and a              held write-back goes ahead of a new scrub
-      record for register B is written in a+2.                 write-back, or no scrub read is acknowledged
-      write-back is held, and C's and D's take the              while one is held, or section 6.6.1 gives
-      port in a+3 and a+4. The level rises in a+3               r+5 and the restore timing of section 6.5
-      (r). The held write lands in r+2 and the                  grows by one cycle.
-      first restore word comes in r+5, where
+      record for register B is written in a+2. The              write-back, or no scrub read is acknowledged
+      write-back of A is held, and those of C and D             while one is held, or section 6.6.1 gives
+      take the port in a+3 and a+4. The level rises             r+5 and the restore timing of section 6.5
+      in a+3 (r). The held write lands in r+2 and               grows by one cycle.
+      the first restore word comes in r+5, where
       section 6.6.1 gives r+4 at the latest. The
       scrubber reads the golden file in DRAIN, so
       this can happen at the top.
