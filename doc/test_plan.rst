@@ -190,6 +190,8 @@ Test                                Checks                                      
 ``regs_records``                    record order, pops, lost count and counters                exists
 ``regs_interrupts``                 interrupt levels and their timing                          exists
 ``regs_reset_traffic``              reset in mid-traffic                                       exists
+``regs_reset_held_read``            a read whose access phase a requester holds through a      exists
+                                    block reset reads the reset value when PREADY rises
 ``regs_storm``                      event storm on pair 0, the other pairs' records and        exists
                                     counters kept
 ``regs_random_1``,                  random APB and event traffic against a model, the first    exists

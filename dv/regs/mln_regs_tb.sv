@@ -1138,6 +1138,37 @@ module mln_regs_tb;
     if (cfg.retry_window !== 16'd64) fail("retry_window after reset");
   endtask
 
+  // A read whose access phase is held through a block reset by a requester
+  // that is not reset with the block. It completes in the first cycle after
+  // the reset and reads the reset value.
+  task automatic test_reset_held_read();
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
+    apb.paddr   = A_ARB_WEIGHT;
+    apb.pstrb   = '0;
+    step();
+    apb.penable = 1'b1;
+    rst_n       = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (apb.pready) break;
+      @(posedge clk);
+      #1;
+    end
+    if ((apb.prdata !== 32'h0000_1111) || (apb.pslverr !== 1'b0)) begin
+      fail($sformatf("read of ARB_WEIGHT held through reset = %08h/%b, not 00001111/0",
+                     apb.prdata, apb.pslverr));
+    end
+    @(posedge clk);
+    #1;
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    check_read(A_ARB_WEIGHT, 32'h0000_1111);
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -1301,7 +1332,7 @@ module mln_regs_tb;
     if (!$value$plusargs("event_permille=%d", event_permille)) event_permille = 300;
     case (test_name)
       "all", "reset_values", "map", "errors", "records", "interrupts", "recovery", "pair_states",
-      "reset_traffic", "storm", "random": ;
+      "reset_traffic", "reset_held_read", "storm", "random": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1344,6 +1375,10 @@ module mln_regs_tb;
     end
     if ((test_name == "all") || (test_name == "reset_traffic")) begin
       test_reset_traffic();
+      apply_reset(2);
+    end
+    if ((test_name == "all") || (test_name == "reset_held_read")) begin
+      test_reset_held_read();
       apply_reset(2);
     end
     if ((test_name == "all") || (test_name == "storm")) begin
