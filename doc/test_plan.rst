@@ -88,9 +88,11 @@ Test                                Checks                                      
 ``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles
                                     later by a fetch of the same word, of the other half line
                                     or of another line of the set, or by a forced scrubber
-                                    read of the row. A fetch accepted after the invalidating
-                                    read is answered only from a refill that started after
-                                    it, with the memory word, and the fault is reported once.
+                                    read of the row, also while a prefetch into the set
+                                    lands. A fetch accepted after the invalidating read is
+                                    answered only from a refill that started after it, with
+                                    the memory word. The fault is reported once, also by
+                                    fetches of the set's lines made afterwards.
 ``icache_scrub_tag_fill_end``       a forced scrubber read finding a bad tag, in the cycle of  fails
                                     one of the beats of a fill to another way of the set or
                                     one cycle after the last, and a fetch of the new line
@@ -372,7 +374,12 @@ Test                                      Checks                                
                                           scrub read is acknowledged by the golden file during a
                                           restore or an initialisation (its bound checker), and
                                           every reset ends in RUN.
-``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
+``top_golden_flip_storm``,                single flips in x register words every 50 to 300 cycles   exists
+``top_golden_flip_storm_full``            while every record writes an x register, and a rollback
+                                          every 150 to 300 records, at N = 1 in the full build.
+                                          Every restore holds the logged state, each flip is
+                                          reported at most once and none as a double error.
+``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    exists
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
                                           both with their logged value and no event. In the full
@@ -593,14 +600,11 @@ roll back, so the case is tested at the top only.
 ===============
 
 A test listed in ``dv/known_fail.list`` stays in the suite, and ``make test``
-reports it without failing. The table below lists them.
+reports it without failing. The table below lists it.
 
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_golden_writeback``,       the restore does not write corrected golden words back, so every
-``top_golden_writeback_full``   restore reports a single-bit error again, and in the full build
-                                the scrubber reports a register-file word again on later sweeps
 ``top_scrub_reset_restore``     after a software pair reset in RESTORE the golden file takes a
                                 scrub read during the restore level or the initialisation
 ==============================  ================================================================
