@@ -378,8 +378,10 @@ module mln_icache_tb;
     clear_line_corruption(line);
   endfunction
 
-  // Tag parity invalidation: every way of the set, except lines still filling
-  function automatic void wipe_set(input int set, input cycle_t at);
+  // Tag parity invalidation: every way of the set, except lines still filling.
+  // A scrubber finding gives the cycle of its read, and a fill whose last
+  // beat came about then or later may end after the read and be skipped.
+  function automatic void wipe_set(input int set, input cycle_t at, input cycle_t read_cycle = 0);
     line_t keep[$];
     line_t members[$] = set_lines[set];
     foreach (members[i]) begin
@@ -389,7 +391,8 @@ module mln_icache_tb;
       end
       if (lines[line].state == LINE_FILLING) begin
         keep.push_back(line);
-      end else if (lines[line].state == LINE_VALID && lines[line].done_cycle + 3 >= at) begin
+      end else if (lines[line].state == LINE_VALID && (lines[line].done_cycle + 3 >= at
+                   || (read_cycle != 0 && lines[line].done_cycle + 2 >= read_cycle))) begin
         // A fill that ended as the invalidation was decided may survive it
         lines[line].state = LINE_MAYBE;
         keep.push_back(line);
@@ -934,7 +937,7 @@ module mln_icache_tb;
     end
 
     tag_report[set] = '{report_cycle: at, by_scrubber: 1'b1};
-    wipe_set(set, at);
+    wipe_set(set, at, finding.ack_cycle);
     mark_event_seen_set(set);
 
     // Data errors of the same read may still be reported after the set is gone
