@@ -266,15 +266,16 @@ M2    Set S holds line L0 with a bad tag, and L1 is   low       Not fixed in mai
       cycle after F3, L1 included. The next fetch
       of L1 misses and fills again, where section
       9.2 skips a way filled after the read.
-M3    Under the random backpressure of the program    medium    Not decided in main at this review. The rule    ``top_target_restart_120_stores``,
-      tests (seed 32, full build), pair 0 takes 206             was widened after a 139-cycle result. Either    ``top_target_restart_120_stores_full``
-      cycles from the mismatch to the shadow                    the drain stops waiting for verified stores     (known issues)
-      release, with 60 DRAIN cycles of reads or                 that have not reached AW, which keep their
-      issued stores and 55 in which verified                    order in the store buffer, or the previous
-      stores wait for AW behind other pairs. The                rule is restored and the miss listed, or
-      figure is 91 by the rule of section 14 and                section 14 states the reading of the AXI
-      146 with those waits counted (145 on seed 19,             drain with a reason of its own.
-      rollback build). The wait comes from the
-      drain rule and the other pairs' writes, not
-      from an AXI transfer of the pair.
+M3    Under the random backpressure of the program    medium    None. The reading of section 14 stands,         ``top_target_restart_120_stores``,
+      tests (seed 32, full build), pair 0 takes 206             because the customer asked for these waits to   ``top_target_restart_120_stores_full``
+      cycles from the mismatch to the shadow                    count as AXI drain in this release. The two     (known issues, recording the figure)
+      release, with 60 DRAIN cycles of reads or                 tests stay as known failures that record the
+      issued stores and 55 in which verified                    figure with the waits counted in, and the
+      stores wait for AW behind other pairs. The                known issues list it as a weakness. The drain
+      figure is 91 by the rule of section 14 and                could stop waiting for verified stores that
+      146 with those waits counted (145 on seed 19,             have not reached AW, since they keep their
+      rollback build). The rule was widened after               order in the store buffer.
+      a result of 139 cycles, and the wait comes
+      from the drain rule and the other pairs'
+      writes, not from an AXI transfer of the pair.
 ====  ==============================================  ========  ==============================================  ============================================

@@ -50,9 +50,9 @@ Test                                       Reason
                                            after its decision. A fill that wrote its last row in the cycle
                                            after the read is cleared with them, although section 9.2 skips
                                            a way filled after the read.
-``top_target_restart_120_stores``,         With the drain cycles in which verified stores wait for AW or W
-``top_target_restart_120_stores_full``     behind other pairs counted in, a restart takes 145 and 146
-                                           cycles on seeds 19 and 32 of the busy run.
+``top_target_restart_120_stores``,         They count the drain cycles in which verified stores wait for
+``top_target_restart_120_stores_full``     AW or W behind other pairs, which section 14 leaves out as AXI
+                                           drain, and record restarts of 145 and 146 cycles (section 4).
 =========================================  ================================================================
 
 3  Missed Targets
@@ -100,10 +100,11 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            writes, as part of the AXI drain. Under the random backpressure
                                            of the program tests the figure is at most 93 cycles
                                            (``top_target_restart_120_busy``). With those waits counted in,
-                                           a restart took up to 116 cycles in that test, 139 in an earlier
-                                           program test and 146 in ``top_target_restart_120_stores_full``,
-                                           so the time a pair is out of service depends on the write
-                                           traffic of the other pairs.
+                                           a restart takes 145 cycles on seed 19 (rollback build) and 146
+                                           on seed 32 (full build) of the same run (``make test``,
+                                           ``top_target_restart_120_stores`` and its full-build twin), and
+                                           took 139 in an earlier program test, so the time a pair is out
+                                           of service depends on the write traffic of the other pairs.
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Bounded golden file proofs                 ``golden_stream.sby`` and ``golden_value.sby`` are bounded at
