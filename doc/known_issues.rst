@@ -35,20 +35,30 @@ Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3
 2  Failing Tests
 ================
 
-The test below fails today and is listed in ``dv/known_fail.list``. The
-runner reports it as a known issue and does not fail the run on it.
+The tests below fail today and are listed in ``dv/known_fail.list``. The
+runner reports them as known issues and does not fail the run on them.
 
-=================================  ========================================================
-Test                               Reason
-=================================  ========================================================
-``top_scrub_reset_restore``        In the full build, a software pair reset written in
-                                   RESTORE lets the golden file acknowledge a scrub read
-                                   during the restore level or the initialisation that
-                                   follows, which section 6.6.4 forbids. A scrub
-                                   write-back that lands after the initialisation could
-                                   put an old value back into the reset state, which no
-                                   test has shown yet.
-=================================  ========================================================
+=========================================  ================================================================
+Test                                       Reason
+=========================================  ================================================================
+``top_scrub_reset_restore``                In the full build, a software pair reset written in RESTORE lets
+                                           the golden file acknowledge a scrub read during the restore
+                                           level or the initialisation that follows, which section 6.6.4
+                                           forbids. A scrub write-back that lands after the initialisation
+                                           could put an old value back into the reset state, which no test
+                                           has shown yet.
+``golden_restore_held``                    A register write-back held behind a commit lands only after the
+                                           scrub write-backs of the last two reads before the restore
+                                           level rises, so the first restore word comes in r+5 against the
+                                           r+4 of section 6.6.1.
+``icache_scrub_tag_fill_end``              A scrubber tag finding clears every way of the set one cycle
+                                           after its decision. A fill that wrote its last row in the cycle
+                                           after the read is cleared with them, although section 9.2 skips
+                                           a way filled after the read.
+``top_target_restart_120_stores``,         They count the drain cycles in which verified stores wait for
+``top_target_restart_120_stores_full``     AW or W behind other pairs, which section 14 leaves out as AXI
+                                           drain, and record restarts of 145 and 146 cycles (section 4).
+=========================================  ================================================================
 
 3  Missed Targets
 =================
@@ -95,9 +105,11 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            writes, as part of the AXI drain. Under the random backpressure
                                            of the program tests the figure is at most 93 cycles
                                            (``top_target_restart_120_busy``). With those waits counted in,
-                                           a restart took up to 116 cycles in that test and 139 in an
-                                           earlier program test, so the time a pair is out of service
-                                           depends on the write traffic of the other pairs.
+                                           a restart takes 145 cycles on seed 19 (rollback build) and 146
+                                           on seed 32 (full build) of the same run (``make test``,
+                                           ``top_target_restart_120_stores`` and its full-build twin), and
+                                           took 139 in an earlier program test, so the time a pair is out
+                                           of service depends on the write traffic of the other pairs.
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Bounded golden file proofs                 ``golden_stream.sby`` and ``golden_value.sby`` are bounded at
