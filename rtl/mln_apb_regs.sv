@@ -369,10 +369,15 @@ module mln_apb_regs
     end
   end
 
-  // A read setup phase is followed by its access phase, which PREADY never
-  // stretches outside reset, so the access cycle is known a cycle ahead
+  // A read setup phase is followed by its access phase, so the read is known
+  // a cycle ahead. The flag holds while PREADY is low in reset and the
+  // access waits.
   always_ff @(posedge clk_i) begin
-    setup_read_q <= apb_psel_i && !apb_penable_i && !apb_pwrite_i && word_in_map;
+    if (apb_psel_i && !apb_penable_i) begin
+      setup_read_q <= !apb_pwrite_i && word_in_map;
+    end else if (reset_regs_ready_i || !apb_psel_i) begin
+      setup_read_q <= 1'b0;
+    end
   end
 
   assign read_data = word_data[setup_index_q];
