@@ -44,6 +44,7 @@ module mln_fcu_records
   // select. The last rank holds the number of events of the cycle.
   logic [EVT_SRC_N-1:0]              event_valid;
   logic [  EVT_SRC_N:0][EVT_SRC_N:0] rank_onehot;
+  logic                              any_event;
 
   assign rank_onehot[0] = (EVT_SRC_N + 1)'(1);
 
@@ -51,6 +52,14 @@ module mln_fcu_records
   for (genvar s = 0; s < EVT_SRC_N; s++) begin : g_rank
     assign event_valid[s]   = pair_fcu_event_i[s].valid && (pair_fcu_event_i[s].kind != EVT_NONE);
     assign rank_onehot[s+1] = event_valid[s] ? (rank_onehot[s] << 1) : rank_onehot[s];
+  end
+
+  // Raw valid, for the write enables only
+  always_comb begin
+    any_event = 1'b0;
+    for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
+      any_event = any_event || pair_fcu_event_i[s].valid;
+    end
   end
 
   // ==========================================================================
@@ -110,9 +119,9 @@ module mln_fcu_records
   end
 
   // Write ports. Entry i takes the event whose rank equals its distance from
-  // the tail, which is decoded from flops. Every free place is written in
-  // every cycle, also one that no event falls on, so the enables wait neither
-  // for the events nor for their ranks. Free entries are never read.
+  // the tail, which is decoded from flops. Every free place is written while
+  // any event arrives, even one that no event falls on, so the enables do not
+  // wait for the ranks. Free entries are never read.
   mln_record_t [   EVT_SRC_N-1:0]                   event_record;
   logic        [RECORD_DEPTH-1:0][RECORD_DEPTH-1:0] offset_onehot;
   logic        [RECORD_DEPTH-1:0][       PTR_W-1:0] entry_offset;
@@ -134,7 +143,7 @@ module mln_fcu_records
       entry_offset[i]                   = PTR_W'(i) - tail;
       offset_onehot[i]                  = '0;
       offset_onehot[i][entry_offset[i]] = 1'b1;
-      entry_en[i]                       = free_rank[entry_offset[i]];
+      entry_en[i]                       = any_event && free_rank[entry_offset[i]];
       for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
         if (event_valid[s] && ((rank_onehot[s][RECORD_DEPTH-1:0] & offset_onehot[i]) != '0)) begin
           entry_d[i] = entry_d[i] | event_record[s];
