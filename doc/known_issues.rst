@@ -184,21 +184,20 @@ Scope of the netlist test                  Three tests (``program_all``, ``rollb
                                            RTL hierarchy. The routed netlists are not simulated.
 Read grant path timing                     A read is requested, chosen and granted, and its AR payload is
                                            loaded, in one cycle, as section 7.1 of the specification
-                                           requires. In ``make synth`` of the full build 26 endpoints of
+                                           requires. In ``make synth`` of the full build (worst setup slack
+                                           +136.4 ps, 28 endpoints below the 174 ps margin) 12 endpoints of
                                            this path, from the pair controller's RUN copy to the AR
-                                           register, hold 119.6 ps, below the 174 ps margin. In the base
-                                           build it is 3 endpoints at 128.5 ps, and 5 from AR ready into
-                                           the arbiter's state at 105.6 ps. These paths moved by more than
-                                           100 ps between runs of nearly the same RTL. Most of their delay
-                                           is in buffer trees behind the request and grant nets.
-Record queue timing                        The fault unit's record queue holds 160 endpoints below the
-                                           margin in ``make synth`` of the full build (worst -26.2 ps, from
-                                           the count of one pair's queue into its entries), and 61 in the
-                                           base build (worst 65.5 ps), where 26 more run from the store
-                                           buffer's event flop into the queue (128.8 ps). The runs just
-                                           before the last change to the queue's write enables gave 31
-                                           endpoints at 79.5 ps in the base build and none in the full
-                                           build.
+                                           register, hold 136.4 ps. In the base build (+140.3 ps, 10
+                                           endpoints below the margin) all 10 run from the arbiter to the
+                                           AR register. Runs of nearly the same RTL moved these paths by
+                                           more than 100 ps, down to -25.0 ps in the full build. Most of
+                                           their delay is in buffer trees behind the request and grant
+                                           nets.
+Record queue timing                        In the same full build run the fault unit's record queue of one
+                                           pair holds 16 endpoints at 154.5 ps, from its count into its
+                                           entries. A change that wrote every free entry in every cycle
+                                           gave between -26.2 and 65.5 ps on this group in four runs and
+                                           was taken back.
 APB read word                              PRDATA, PSLVERR and the gate of PRDATA come from the word and
                                            the read flag taken in the setup phase. An access phase that
                                            does not follow a setup phase with the same PADDR and PWRITE,
