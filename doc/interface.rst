@@ -996,7 +996,8 @@ word that meets a record for another register in cycle a+2 waits, and is
 written in the first later cycle in which no record writes the register file.
 A record for its own register cancels it while it waits. One write-back waits
 at a time, and a second one that meets a record meanwhile is dropped. A
-restore stream starts only once no write-back waits.
+write-back that still waits when a restore stream starts lands in the
+stream's first cycle, which reads the PC word, before any register is read.
 
 Records that arrive during an initialisation are ignored, and scrub requests
 are not acknowledged.

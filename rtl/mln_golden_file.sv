@@ -238,9 +238,11 @@ module mln_golden_file
   logic [RESTORE_TARGET_W-1:0] wb_target_q;
 
   // The first word waits for every write in flight, so the stream reads the
-  // state of the last committed instruction
+  // state of the last committed instruction. A held register write-back lands
+  // in the first cycle of the stream, which reads the PC, because nothing else
+  // writes the register file then.
   assign stream_quiet = !commit_valid_q && !count_busy && !read_valid_q && !wb_valid_q
-                      && !held_valid_q && !init_active_q;
+                      && !init_active_q;
   // An initialisation pulse clears the stream state and the read stage, so it
   // need not hold back the issue itself
   assign stream_start = ctrl_golden_restore_i && !stream_active_q && !stream_done_q && stream_quiet;

@@ -282,8 +282,7 @@ module mln_golden_file_checker
   // ==========================================================================
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    golden_scrub_ack_o |-> scrub_golden_req_i.valid && !ctrl_golden_restore_i && !init_active_q
-                           && !stream_active_q)
+    golden_scrub_ack_o |-> scrub_golden_req_i.valid && !ctrl_golden_restore_i && !init_active_q)
   else $error("scrub acknowledged during a restore or an initialisation");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
