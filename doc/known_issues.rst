@@ -22,6 +22,11 @@ Layout of the assembled top            ``make pnr`` lays out the ten units one b
                                        between units and the glue of ``mln_pair`` and the top
                                        (1,672 flops of the shadow delay lines, port gating and
                                        the reset synchronizer) are in no layout run.
+Routed-netlist equivalence of the      the layout runs of ``mln_icache`` and
+cache and the golden file              ``mln_golden_file`` were made before their last RTL
+                                       change. ``make equiv`` finds them not equivalent to
+                                       this release, so they must be laid out again and
+                                       proved. The other eight runs are proved.
 Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
                                        not at 256 rows and 81 words. The scrubber uses its size
                                        only in the compares for the last row and target.
@@ -30,9 +35,30 @@ Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3
 2  Failing Tests
 ================
 
-No test of ``dv/tests.list`` fails today, and ``dv/known_fail.list`` is
-empty. The runner reads that file, reports the tests listed in it as known
-issues and does not fail the run on them.
+The tests below fail today and are listed in ``dv/known_fail.list``. The
+runner reports them as known issues and does not fail the run on them.
+
+=========================================  ================================================================
+Test                                       Reason
+=========================================  ================================================================
+``top_scrub_reset_restore``                In the full build, a software pair reset written in RESTORE lets
+                                           the golden file acknowledge a scrub read during the restore
+                                           level or the initialisation that follows, which section 6.6.4
+                                           forbids. A scrub write-back that lands after the initialisation
+                                           could put an old value back into the reset state, which no test
+                                           has shown yet.
+``golden_restore_held``                    A register write-back held behind a commit lands only after the
+                                           scrub write-backs of the last two reads before the restore
+                                           level rises, so the first restore word comes in r+5 against the
+                                           r+4 of section 6.6.1.
+``icache_scrub_tag_fill_end``              A scrubber tag finding clears every way of the set one cycle
+                                           after its decision. A fill that wrote its last row in the cycle
+                                           after the read is cleared with them, although section 9.2 skips
+                                           a way filled after the read.
+``top_target_restart_120_stores``,         They count the drain cycles in which verified stores wait for
+``top_target_restart_120_stores_full``     AW or W behind other pairs, which section 14 leaves out as AXI
+                                           drain, and record restarts of 145 and 146 cycles (section 4).
+=========================================  ================================================================
 
 3  Missed Targets
 =================
@@ -79,9 +105,11 @@ Restart under backpressure                 The restart figure of section 14 leav
                                            writes, as part of the AXI drain. Under the random backpressure
                                            of the program tests the figure is at most 93 cycles
                                            (``top_target_restart_120_busy``). With those waits counted in,
-                                           a restart took up to 116 cycles in that test and 139 in an
-                                           earlier program test, so the time a pair is out of service
-                                           depends on the write traffic of the other pairs.
+                                           a restart takes 145 cycles on seed 19 (rollback build) and 146
+                                           on seed 32 (full build) of the same run (``make test``,
+                                           ``top_target_restart_120_stores`` and its full-build twin), and
+                                           took 139 in an earlier program test, so the time a pair is out
+                                           of service depends on the write traffic of the other pairs.
 Golden double errors with the scrubber     A golden word with a double-bit error raises
                                            ``EVT_GOLDEN_DOUBLE`` once per sweep until a reset.
 Bounded golden file proofs                 ``golden_stream.sby`` and ``golden_value.sby`` are bounded at
@@ -116,6 +144,9 @@ Calibrated corner tests                    ``top_scrub_same_set`` (tag-error mee
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.
                                            They then fail, they do not pass silently.
+                                           ``top_rollback_pair_reset_drain`` relies on its seed for a
+                                           drain that outlasts its status read, and fails on seed 114
+                                           because that drain ended first.
 Reset pulses in the top's proof            The full top is proved equal to its RTL with the checker's
                                            control rule off, because the three equal copies of the reset
                                            synchronizer's last stage leave the flop that drives the clears

@@ -12,13 +12,14 @@ package mln_icache_pkg;
 
   // verilog_format: off
   localparam int unsigned LINE_W      = ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned LINE_LOW_W  = LINE_W / 2;
+  localparam int unsigned LINE_HIGH_W = LINE_W - LINE_LOW_W;
   localparam int unsigned HALF_OFFSET = LINE_OFFSET_W - 1;
   localparam int unsigned WORD_OFFSET = 3;
   localparam int unsigned SLOT_W      = $clog2(FILL_SLOTS);
   localparam int unsigned BEAT_CNT_W  = $clog2(FILL_BEATS);
   localparam int unsigned BEAT_WORDS  = AXI_DATA_W / XLEN;
   localparam int unsigned LINE_ROWS   = FILL_BEATS / 2;
-  localparam int unsigned BEAT_CODE_W = BEAT_WORDS * ECC_CODE_W;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
   localparam int unsigned TRACK_PTR_W = TRACK_IDX_W + 1;
@@ -109,6 +110,13 @@ package mln_icache_pkg;
     logic [ROW_BITS-1:0]    data;
   } mln_icache_row_write_t;
 
+  // Copy of the row write state that selects the write data
+  typedef struct packed {
+    logic             valid;
+    logic             waited;
+    logic [WAY_W-1:0] way;
+  } mln_icache_write_copy_t;
+
   // Scrubber finding whose events are still to be raised
   typedef struct packed {
     logic                                   tag;
@@ -118,11 +126,11 @@ package mln_icache_pkg;
     logic [CACHE_WAYS-1:0][TAG_W-1:0]       tags;
   } mln_icache_finding_t;
 
-  // R beat for one slot, words already encoded
+  // R beat for one slot
   typedef struct packed {
-    logic                   valid;
-    logic                   error;
-    logic [BEAT_CODE_W-1:0] code;
+    logic                  valid;
+    logic                  error;
+    logic [AXI_DATA_W-1:0] data;
   } mln_icache_beat_t;
 
   // ==========================================================================
@@ -148,19 +156,6 @@ package mln_icache_pkg;
   function automatic logic [CACHE_WAYS-1:0] upd_ways(input mln_icache_valid_upd_t upd,
                                                      input logic [SET_W-1:0] set);
     return (upd.valid && upd.set == set) ? upd.ways : '0;
-  endfunction
-
-  // Next line, with carries from a prefix tree of ANDs. Written as an add,
-  // the increment was mapped to a ripple chain that missed the clock.
-  function automatic logic [LINE_W-1:0] line_next(input logic [LINE_W-1:0] line);
-    logic [LINE_W-1:0] ones;
-    ones = line;
-    for (int unsigned span = 1; span < LINE_W; span *= 2) begin
-      for (int i = LINE_W - 1; i >= int'(span); i--) begin
-        ones[i] &= ones[i-int'(span)];
-      end
-    end
-    return line ^ {ones[LINE_W-2:0], 1'b1};
   endfunction
 
   // Field helpers read part of their argument
