@@ -41,16 +41,6 @@ runner reports them as known issues and does not fail the run on them.
 =========================================  ================================================================
 Test                                       Reason
 =========================================  ================================================================
-``top_scrub_reset_restore``                In the full build, a software pair reset written in RESTORE lets
-                                           the golden file acknowledge a scrub read during the restore
-                                           level or the initialisation that follows, which section 6.6.4
-                                           forbids. A scrub write-back that lands after the initialisation
-                                           could put an old value back into the reset state, which no test
-                                           has shown yet.
-``golden_restore_held``                    A register write-back held behind a commit lands only after the
-                                           scrub write-backs of the last two reads before the restore
-                                           level rises, so the first restore word comes in r+5 against the
-                                           r+4 of section 6.6.1.
 ``icache_scrub_tag_fill_end``              A scrubber tag finding clears every way of the set one cycle
                                            after its decision. A fill that wrote its last row in the cycle
                                            after the read is cleared with them, although section 9.2 skips
