@@ -170,11 +170,14 @@ module mln_icache_scrub
 
   assign finding_valid = f3_valid_q && (|finding.ways);
 
+  // A tag finding clears every way of the set but those held by a fill slot.
+  // A held way is either still filling, so already invalid, or was filled
+  // after the read.
   always_comb begin
     valid_upd_o       = '0;
     valid_upd_o.valid = finding_valid;
     valid_upd_o.set   = f3_set;
-    valid_upd_o.ways  = finding.tag ? '1 : finding.ways;
+    valid_upd_o.ways  = finding.tag ? ~held : finding.ways;
   end
 
   // ==========================================================================
