@@ -88,9 +88,14 @@ Test                                Checks                                      
 ``icache_invalidate_next_2``        forced scrubber read, each followed up to six cycles
                                     later by a fetch of the same word, of the other half line
                                     or of another line of the set, or by a forced scrubber
-                                    read of the row. A fetch accepted after the invalidating
-                                    read is answered only from a refill that started after
-                                    it, with the memory word, and the fault is reported once.
+                                    read of the row, also while a prefetch into the set
+                                    lands. A fetch accepted after the invalidating read is
+                                    answered only from a refill that started after it, with
+                                    the memory word. The fault is reported once, also by
+                                    fetches of the set's lines made afterwards.
+``icache_scrub_tag_fill_end``       a forced scrubber read finding a bad tag, in the cycle of  fails
+                                    one of the beats of a fill to another way of the set or
+                                    one cycle after the last, and a fetch of the new line
 ``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
 ``scrubber_interval_64``,           merge against models of the cache and golden file, in
 ``scrubber_interval_large``         both builds, at N = 1, 64 and 65535
@@ -187,6 +192,8 @@ Test                                Checks                                      
 ``regs_records``                    record order, pops, lost count and counters                exists
 ``regs_interrupts``                 interrupt levels and their timing                          exists
 ``regs_reset_traffic``              reset in mid-traffic                                       exists
+``regs_reset_held_read``            a read whose access phase a requester holds through a      exists
+                                    block reset reads the reset value when PREADY rises
 ``regs_storm``                      event storm on pair 0, the other pairs' records and        exists
                                     counters kept
 ``regs_random_1``,                  random APB and event traffic against a model, the first    exists
@@ -216,10 +223,15 @@ Test                                Checks                                      
 ``golden_scrub_port``               register write-back that meets one to six commits to       exists
                                     other registers waits and lands, or is cancelled by a
                                     commit to its own register
+``golden_restore_held``             a held register write-back and scrub write-backs in the    fails
+                                    two cycles after the rise of the restore level, and the
+                                    first restore word by r+4
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists
-                                    again from target 0
+                                    again from target 0, with single errors in the last word
+                                    sent and the two behind it, reported and written back only
+                                    when sent
 ``golden_reset``                    block reset in mid-restore and mid-initialisation, with    exists
                                     restore, scrub and initialisation requests in the first
                                     cycle after it
@@ -359,7 +371,22 @@ Test                                      Checks                                
                                           The last two run the storm on the device and store
                                           programs (``+STORM_PROGRAM``), with faults on every
                                           channel.
-``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    known issue
+``top_scrub_reset_restore``               full build at N = 1: 24 rollbacks, each cut by a          known issue
+                                          software pair reset at a random word of its restore. No
+                                          scrub read is acknowledged by the golden file during a
+                                          restore or an initialisation (its bound checker), and
+                                          every reset ends in RUN.
+``top_golden_flip_storm``,                single flips in x register words every 50 to 300 cycles   exists
+``top_golden_flip_storm_full``            while every record writes an x register, and a rollback
+                                          every 150 to 300 records, at N = 1 in the full build.
+                                          Every restore holds the logged state, each flip is
+                                          reported at most once and none as a double error.
+``top_golden_reset_writeback``            full build at N = 1: a loop that writes x1 to x4 in       exists
+                                          every record, single flips in the other x register
+                                          words, each followed by a software pair reset up to 700
+                                          cycles later, while scrub write-backs wait for the write
+                                          port. Every restore after a reset holds the reset state.
+``top_golden_writeback``,                 single flips in an f register word and a CSR slot word    exists
 ``top_golden_writeback_full``             that no commit rewrites, then two rollbacks. The first
                                           restore reports each word once, the second restores
                                           both with their logged value and no event. In the full
@@ -381,6 +408,8 @@ Test                                      Checks                                
 ``top_target_restart_120_busy``,          the same target under the random backpressure of the      exists
 ``top_target_restart_120_busy_full``      program tests, with verified stores waiting for AW or W
                                           in some drains, counted as AXI drain
+``top_target_restart_120_stores``,        the busy runs of seeds 19 and 32 with the drain waits     fails
+``top_target_restart_120_stores_full``    of verified stores counted in the figure
 ``top_rollback_retry_limit``              four faults on one instruction: retry count 1 to 3,       exists
                                           then HELD with ``irq_fatal_o`` and ``EVT_HELD``, the
                                           other pairs run on, and a pair reset reruns the program
@@ -578,14 +607,13 @@ roll back, so the case is tested at the top only.
 ===============
 
 A test listed in ``dv/known_fail.list`` stays in the suite, and ``make test``
-reports it without failing. The table below lists them.
+reports it without failing. The table below lists it.
 
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_golden_writeback``,       the restore does not write corrected golden words back, so every
-``top_golden_writeback_full``   restore reports a single-bit error again, and in the full build
-                                the scrubber reports a register-file word again on later sweeps
+``top_scrub_reset_restore``     after a software pair reset in RESTORE the golden file takes a
+                                scrub read during the restore level or the initialisation
 ==============================  ================================================================
 
 8  Cover Points
@@ -687,33 +715,35 @@ proof, and vary by a factor of two between runs.
 =============================  =======================  ==============  ========  =====================================
 Run                            Netlist                  Cells           Run time  Result
 =============================  =======================  ==============  ========  =====================================
-equivalence of the top         full top, synthesized    193,328 and 72  574 s     proved, control rule off, every clock
+equivalence of the top         full top, synthesized    188,291 and 72  309 s     proved, control rule off, every clock
                                                         macros                    and clear pin traced
-equivalence, routed            ``mln_fill_arbiter``     2,495           3 s       proved
-equivalence, routed            ``mln_axi_master``       4,747           3 s       proved
-equivalence, routed            ``mln_fault_unit``       20,035          13 s      proved
-equivalence, routed            ``mln_scrubber``         580             2 s       proved
-equivalence, routed            ``mln_pair_ctrl``        679             1 s       proved
-equivalence, routed            ``mln_commit_queue``     6,933           3 s       proved
-equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
-equivalence, routed            ``mln_store_buffer``     8,885           7 s       proved
-equivalence, routed            ``mln_golden_file``      14,363          14 s      proved
-                                                        and 2 macros
-equivalence, routed            ``mln_icache``           32,684          18 s      proved
-                                                        and 16 macros
-netlist ``program_all``        full top, synthesized    193,328 and 72  43 s      passed, 42,096 cycles, 42,230 checked
+equivalence, routed            ``mln_fill_arbiter``     2,495           7 s       proved
+equivalence, routed            ``mln_axi_master``       4,747           5 s       proved
+equivalence, routed            ``mln_fault_unit``       20,035          26 s      proved
+equivalence, routed            ``mln_scrubber``         580             4 s       proved
+equivalence, routed            ``mln_pair_ctrl``        679             4 s       proved
+equivalence, routed            ``mln_commit_queue``     6,933           9 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,365           6 s       proved
+equivalence, routed            ``mln_store_buffer``     8,885           24 s      proved
+equivalence, routed            ``mln_golden_file``      14,363          92 s      not equivalent, laid out
+                                                        and 2 macros              before the last RTL change
+equivalence, routed            ``mln_icache``           32,684          186 s     not equivalent, laid out
+                                                        and 16 macros             before the last RTL change
+netlist ``program_all``        full top, synthesized    188,291 and 72  29 s      passed, 42,096 cycles, 42,230 checked
                                                         macros                    for unknown outputs
-netlist ``rollback_programs``  as above                 as above        38 s      passed, 34 rollbacks, 43,796 cycles
+netlist ``rollback_programs``  as above                 as above        28 s      passed, 34 rollbacks, 43,796 cycles
                                                                                   checked
-netlist ``reset_pair``         as above                 as above        56 s      passed, 60,604 cycles checked
-netlist without reset          as above                 as above        15 s      passed, unknown outputs reported in
+netlist ``reset_pair``         as above                 as above        32 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        8 s       passed, unknown outputs reported in
                                                                                   all 1,993 cycles checked
 =============================  =======================  ==============  ========  =====================================
 
-The routed netlists are those of the ten layout runs of this release, made
-from the same RTL. The proofs do not depend on timing, so they also hold for
-the two runs that miss their clock (``mln_icache`` and ``mln_scrubber``). The
-logic of ``mln_pair`` and of the top outside these units (the shadow delay
+The routed netlists are those of the ten layout runs, made before the last
+changes of the cache and the golden file. All ten were proved equal to the RTL
+they were laid out from, and eight of them are equal to this release's RTL.
+The cache and the golden file must be laid out again and proved. The proofs
+do not depend on timing, so they also hold for the runs that miss their clock.
+The logic of ``mln_pair`` and of the top outside these units (the shadow delay
 lines, the port gating and the reset synchronizer) is in no layout run, and
 only the proof of the synthesized top covers it.
 
@@ -725,8 +755,8 @@ therefore not checked by that proof. In their place, ``make equiv-top`` traces
 every clock and clear pin of the netlist back through buffers and inverters
 (``scripts/netlist_controls.py``) and fails unless each clock pin reaches
 ``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
-only ``rst_ni`` clears. On this release all 42,046 clock pins reach ``clk_i``,
-22,658 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+only ``rst_ni`` clears. On this release all 42,686 clock pins reach ``clk_i``,
+20,430 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
 rest are tied. The unit proofs keep the rule, since no unit holds the
 synchronizer.
 
