@@ -51,10 +51,6 @@ Test                                       Reason
                                            scrub write-backs of the last two reads before the restore
                                            level rises, so the first restore word comes in r+5 against the
                                            r+4 of section 6.6.1.
-``icache_scrub_tag_fill_end``              A scrubber tag finding clears every way of the set one cycle
-                                           after its decision. A fill that wrote its last row in the cycle
-                                           after the read is cleared with them, although section 9.2 skips
-                                           a way filled after the read.
 ``top_target_restart_120_stores``,         They count the drain cycles in which verified stores wait for
 ``top_target_restart_120_stores_full``     AW or W behind other pairs, which section 14 leaves out as AXI
                                            drain, and record restarts of 145 and 146 cycles (section 4).
