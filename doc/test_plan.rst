@@ -366,6 +366,8 @@ Test                                      Checks                                
                                           scrub read is acknowledged by the golden file during a
                                           restore or an initialisation (its bound checker), and
                                           every reset ends in RUN.
+``top_scrub_reset_drain``                 the same with each pair reset written up to six cycles    exists
+                                          after the fence, in DRAIN (``+CUT_DRAIN``)
 ``top_golden_flip_storm``,                single flips in x register words every 50 to 300 cycles   exists
 ``top_golden_flip_storm_full``            while every record writes an x register, and a rollback
                                           every 150 to 300 records, at N = 1 in the full build.

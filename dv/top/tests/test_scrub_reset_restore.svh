@@ -32,6 +32,15 @@ task automatic test_scrub_reset_restore();
   reg_write(REG_SCRUB_INTERVAL, 32'd1);
 
   for (int k = 0; k < CUTS; k++) begin
+    if ($test$plusargs("CUT_DRAIN")) begin
+      rbreview_wait_fence(pair);
+      delay = rng.range(0, 6);
+      wait_cycles(delay);
+      $display("%0t cut %0d: pair reset written %0d cycles after the fence", $time, k, delay);
+      rbreview_pair_reset(pair);
+      corner_wait_run(pair, 2000);
+      continue;
+    end
     rbreview_wait_restore(pair, k);
     if (rbreview_restores[pair].size() <= k) return;
     delay = rng.range(0, GOLDEN_WORDS + 4);
