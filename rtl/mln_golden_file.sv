@@ -40,9 +40,9 @@ module mln_golden_file
   localparam int unsigned RF_IDX_W  = $clog2(RF_ROWS);
   localparam int unsigned CSR_IDX_W = CSR_WORDS > 1 ? $clog2(CSR_WORDS) : 1;
 
-  localparam logic [RESTORE_TARGET_W-1:0] CSR_BASE     = RESTORE_TARGET_W'(RF_ROWS);
-  localparam logic [RESTORE_TARGET_W-1:0] COUNT_TARGET = RESTORE_TARGET_W'(RF_ROWS + CSR_WORDS);
-  localparam logic [RF_IDX_W-1:0]         INIT_LAST_ROW = RF_IDX_W'(RF_ROWS - 1);
+  localparam logic [RESTORE_TARGET_W-1:0] CSR_BASE      = RESTORE_TARGET_W'(RF_ROWS);
+  localparam logic [RESTORE_TARGET_W-1:0] COUNT_TARGET  = RESTORE_TARGET_W'(RF_ROWS + CSR_WORDS);
+  localparam logic [        RF_IDX_W-1:0] INIT_LAST_ROW = RF_IDX_W'(RF_ROWS - 1);
 
   function automatic logic is_rf_target(input logic [RESTORE_TARGET_W-1:0] target);
     return (target != RESTORE_PC) && (target < CSR_BASE);
@@ -66,8 +66,8 @@ module mln_golden_file
   // Initialisation
   // ==========================================================================
 
-  logic                       init_start;
-  logic                       init_active_q;
+  logic                init_start;
+  logic                init_active_q;
   logic [RF_IDX_W-1:0] init_row_q;
 
   assign init_start = ctrl_golden_init_i;
@@ -165,10 +165,13 @@ module mln_golden_file
   logic                   count_sum_single;
   logic                   count_sum_double;
 
+  // The count is cleared over the initialisation from the cycle after the
+  // pulse, which keeps the pulse off its wide registers. The initialisation
+  // rewrites whatever the count writes in the cycle of the pulse.
   mln_golden_count u_count (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
-    .file_count_init_i          (init_start || init_active_q),
+    .file_count_init_i          (init_active_q),
     .file_count_increment_i     (pc_write),
     .file_count_fold_block_i    (ctrl_golden_restore_i),
     .file_count_fix_i           (count_fix),
