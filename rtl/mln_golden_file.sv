@@ -129,10 +129,8 @@ module mln_golden_file
 
   logic [ECC_CODE_W-1:0] rd_code;
   logic [ECC_CODE_W-1:0] csr_code;
-  logic [ECC_DATA_W-1:0] pc_data;
   logic [ECC_CODE_W-1:0] pc_code;
-
-  assign pc_data = init_active_q ? boot_golden_pc_i : commit_q.next_pc;
+  logic [ECC_CODE_W-1:0] boot_code;
 
   mln_secded_enc u_rd_enc (
     .data_i(commit_q.rd_value),
@@ -145,8 +143,15 @@ module mln_golden_file
   );
 
   mln_secded_enc u_pc_enc (
-    .data_i(pc_data),
+    .data_i(commit_q.next_pc),
     .code_o(pc_code)
+  );
+
+  // The reset vector has an encoder of its own, so the initialisation selects
+  // between finished code words
+  mln_secded_enc u_boot_enc (
+    .data_i(boot_golden_pc_i),
+    .code_o(boot_code)
   );
 
   // ==========================================================================
@@ -678,7 +683,7 @@ module mln_golden_file
 
   always_ff @(posedge clk_i) begin
     if (init_active_q) begin
-      pc_code_q <= pc_code;
+      pc_code_q <= boot_code;
     end else if (pc_write) begin
       pc_code_q <= pc_code;
     end else if (wb_fix && wb_pc_q) begin
