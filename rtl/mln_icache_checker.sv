@@ -57,6 +57,13 @@ module mln_icache_checker
     input logic                                                      icache_scrub_ack_o,
     input logic                                                      scrub_ready,
     input logic                                                      scrub_overflow,
+    input logic                                                      scrub_held_q,
+    input logic                    [ FIND_CNT_W-1:0]                 scrub_count_q,
+    input logic                                                      scrub_queued_q,
+    input logic                                                      scrub_full_q,
+    input logic                                                      scrub_f2_valid_q,
+    input logic                                                      scrub_f3_valid_q,
+    input logic                                                      scrub_f4_valid_q,
     input mln_event_t                                                icache_fcu_fetch_event_o,
     input logic                    [            1:0]                 icache_arb_token_take_o
 );
@@ -376,6 +383,24 @@ module mln_icache_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !scrub_overflow)
   else $error("scrubber finding pushed into a full event queue");
 
+  // Same rules as the induction helpers of the proof
+  logic [FIND_CNT_W:0] scrub_claimed;
+
+  assign scrub_claimed = (FIND_CNT_W + 1)'(scrub_count_q) + (FIND_CNT_W + 1)'(scrub_f2_valid_q) +
+      (FIND_CNT_W + 1)'(scrub_f3_valid_q) + (FIND_CNT_W + 1)'(scrub_f4_valid_q) +
+      (FIND_CNT_W + 1)'(scrub_held_q);
+
+  a_scrub_queue_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_count_q <= FIND_CNT_W'(FIND_DEPTH) && scrub_queued_q == (scrub_count_q != '0)
+        && scrub_full_q == (scrub_count_q == FIND_CNT_W'(FIND_DEPTH)))
+  else $error("scrub queue flags differ from the count %0d", scrub_count_q);
+
+  a_scrub_read_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_ready |-> scrub_claimed < (FIND_CNT_W + 1)'(FIND_DEPTH))
+  else $error("scrub read room offered with %0d findings claimed", scrub_claimed);
+
   // ==========================================================================
   // Control inputs
   // ==========================================================================
@@ -443,6 +468,13 @@ bind mln_icache mln_icache_checker u_icache_checker (
     .icache_scrub_ack_o      (icache_scrub_ack_o),
     .scrub_ready             (scrub_ready),
     .scrub_overflow          (scrub_overflow),
+    .scrub_held_q            (scrub_held_q),
+    .scrub_count_q           (u_scrub.count_q),
+    .scrub_queued_q          (u_scrub.queued_q),
+    .scrub_full_q            (u_scrub.full_q),
+    .scrub_f2_valid_q        (u_scrub.f2_valid_q),
+    .scrub_f3_valid_q        (u_scrub.f3_valid_q),
+    .scrub_f4_valid_q        (u_scrub.f4_valid_q),
     .icache_fcu_fetch_event_o(icache_fcu_fetch_event_o),
     .icache_arb_token_take_o (icache_arb_token_take_o)
 );
