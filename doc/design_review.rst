@@ -247,24 +247,24 @@ below gives the faults that were shown.
 ====  ==============================================  ========  ==============================================  ============================================
 Row   Failing case                                    Severity  Fix                                             Covered by
 ====  ==============================================  ========  ==============================================  ============================================
-M1    Single errors in three register words A, C      low       Not fixed in main at this review. Either the    ``golden_restore_held`` (known issue)
-      and D are scrubbed in cycles a to a+2, and a              held write-back goes ahead of a new scrub
-      record for register B is written in a+2. The              write-back, or no scrub read is acknowledged
-      write-back of A is held, and those of C and D             while one is held, or section 6.6.1 gives
-      take the port in a+3 and a+4. The level rises             r+5 and the restore timing of section 6.5
-      in a+3 (r). The held write lands in r+2 and               grows by one cycle.
+M1    Single errors in three register words A, C      low       A register write-back that still waits when a   ``golden_restore_held``
+      and D are scrubbed in cycles a to a+2, and a              restore stream starts lands in the stream's
+      record for register B is written in a+2. The              first cycle, which reads the PC word, before
+      write-back of A is held, and those of C and D             any register is read. The stream no longer
+      take the port in a+3 and a+4. The level rises             waits for it (section 6.6.4).
+      in a+3 (r). The held write lands in r+2 and
       the first restore word comes in r+5, where
       section 6.6.1 gives r+4 at the latest. The
       scrubber reads the golden file in DRAIN, so
       this can happen at the top.
-M2    Set S holds line L0 with a bad tag, and L1 is   low       Not fixed in main at this review. A tag         ``icache_scrub_tag_fill_end``
-      filled into another way of S. A forced                    finding could clear only the ways that no       (known issue)
-      scrubber read of S is taken in the cycle of               fill slot holds, since a slot holds its way
-      L1's last beat, or one cycle later. L1's last             until the cycle after its last row write. The
-      row is written in the read's F2 cycle, and                window existed before the updates were
-      the tag finding clears every way of S one                 registered.
-      cycle after F3, L1 included. The next fetch
-      of L1 misses and fills again, where section
+M2    Set S holds line L0 with a bad tag, and L1 is   low       A tag finding clears every way of the set but   ``icache_scrub_tag_fill_end``
+      filled into another way of S. A forced                    those that a fill slot holds. A held way is
+      scrubber read of S is taken in the cycle of               still filling, so already invalid, or was
+      L1's last beat, or one cycle later. L1's last             filled after the read, since a slot holds its
+      row is written in the read's F2 cycle, and                way until the cycle after its last row write.
+      the tag finding clears every way of S one                 The cache model of the test keeps such a line
+      cycle after F3, L1 included. The next fetch               too. The window existed before the updates
+      of L1 misses and fills again, where section               were registered.
       9.2 skips a way filled after the read.
 M3    Under the random backpressure of the program    medium    None. The reading of section 14 stands,         ``top_target_restart_120_stores``,
       tests (seed 32, full build), pair 0 takes 206             because the customer asked for these waits to   ``top_target_restart_120_stores_full``

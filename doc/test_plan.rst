@@ -93,7 +93,7 @@ Test                                Checks                                      
                                     answered only from a refill that started after it, with
                                     the memory word. The fault is reported once, also by
                                     fetches of the set's lines made afterwards.
-``icache_scrub_tag_fill_end``       a forced scrubber read finding a bad tag, in the cycle of  fails
+``icache_scrub_tag_fill_end``       a forced scrubber read finding a bad tag, in the cycle of  exists
                                     one of the beats of a fill to another way of the set or
                                     one cycle after the last, and a fetch of the new line
 ``scrubber_interval_1``,            row and golden order, forced reads, sweep bound and event  exists
@@ -223,15 +223,15 @@ Test                                Checks                                      
 ``golden_scrub_port``               register write-back that meets one to six commits to       exists
                                     other registers waits and lands, or is cancelled by a
                                     commit to its own register
-``golden_restore_held``             a held register write-back and scrub write-backs in the    fails
+``golden_restore_held``             a held register write-back and scrub write-backs in the    exists
                                     two cycles after the rise of the restore level, and the
                                     first restore word by r+4
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists
                                     again from target 0, with single errors in the last word
-                                    sent and the two behind it, reported and written back only
-                                    when sent
+                                    sent and the two behind it, reported and written back
+                                    only when sent
 ``golden_reset``                    block reset in mid-restore and mid-initialisation, with    exists
                                     restore, scrub and initialisation requests in the first
                                     cycle after it
