@@ -240,9 +240,13 @@ error on the same set, a pair clear and a reset with updates pending, and
 lookups in F1, F2 and F3 around each of them. For the golden file they were a
 held write-back across a mismatch, DRAIN, RESTORE, an initialisation and a
 commit to its own register, and a restore write-back against a level drop, a
-double-error cut and a pair reset. The RUN flop copy has the same next state
-and reset as the flop it copies, and no fault was found in it. The table
-below gives the faults that were shown.
+double-error cut and a pair reset, two flips in the base of the retire count
+one to eight cycles after the count that starts a fold, and a scrub read
+acknowledged in the cycle in which the restore level drops. The count is then
+either restored with its true value, reported once as corrected, or stops the
+stream as uncorrectable, and the acknowledge follows section 6.6.4. The RUN
+flop copy has the same next state and reset as the flop it copies, and no
+fault was found in it. The table below gives the faults that were shown.
 
 ====  ==============================================  ========  ==============================================  ============================================
 Row   Failing case                                    Severity  Fix                                             Covered by

@@ -226,6 +226,9 @@ Test                                Checks                                      
 ``golden_restore_held``             a held register write-back and scrub write-backs in the    exists
                                     two cycles after the rise of the restore level, and the
                                     first restore word by r+4
+``golden_count_fold_double``        two flips in the base one to eight cycles after the count  exists
+                                    that starts a fold, the count restored with its true
+                                    value or the stream stopped as uncorrectable
 ``golden_scrub_double``             double errors found by the scrubber, unusable until the    exists
                                     next initialisation
 ``golden_cut``                      restore cut by the level at a random word, then streamed   exists

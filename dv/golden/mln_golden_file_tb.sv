@@ -755,6 +755,74 @@ module mln_golden_file_tb;
     end
   endtask
 
+  // Two flips in the base while a fold is under way, placed one to eight
+  // cycles after the count that starts it. The fold rewrites the base from
+  // the value it read, so target 80 is either restored with the true count or
+  // stops the stream as uncorrectable, never sent with another value.
+  task automatic test_count_fold_double();
+    for (int offset = 0; offset < 8; offset++) begin
+      int          first;
+      int          second;
+      bit          sent;
+      bit          stopped;
+      int unsigned waited;
+
+      pulse_init();
+      wait_init_done();
+      while (ref_count_since_fold != 3) begin
+        commit_burst(1, 0);
+        idle(2);
+      end
+      idle(8);
+      first  = $urandom_range(0, ECC_DATA_W - 1);
+      second = (first + $urandom_range(1, ECC_DATA_W - 1)) % int'(ECC_DATA_W);
+
+      @(posedge clk);
+      #1;
+      commit = record_for(int'(COUNT_TARGET));
+      ref_commit(commit);
+      @(posedge clk);
+      #1;
+      commit = '0;
+      repeat (offset) @(posedge clk);
+      flip_stored(int'(COUNT_TARGET), first);
+      flip_stored(int'(COUNT_TARGET), second);
+      idle(10);
+
+      seen_words.delete();
+      seen_errors.delete();
+      restore_level = 1'b1;
+      sent    = 1'b0;
+      stopped = 1'b0;
+      waited  = 0;
+      while (!sent && !stopped && waited < STREAM_TIMEOUT) begin
+        @(posedge clk);
+        #1;
+        waited++;
+        foreach (seen_words[index]) begin
+          if (seen_words[index].word.last) sent = 1'b1;
+        end
+        foreach (seen_errors[index]) begin
+          if (seen_errors[index].report.uncorrectable) stopped = 1'b1;
+        end
+      end
+      idle(2);
+      restore_level = 1'b0;
+      idle(3);
+
+      if (!sent && !stopped) fail($sformatf("offset %0d: restore stream did not end", offset));
+      foreach (seen_words[index]) begin
+        if (int'(seen_words[index].word.target) == int'(COUNT_TARGET)
+            && seen_words[index].word.value !== ref_word[COUNT_TARGET]) begin
+          fail($sformatf("offset %0d: count restored as %0d, the true count is %0d", offset,
+                         seen_words[index].word.value, ref_word[COUNT_TARGET]));
+        end
+      end
+      $display("count_fold_double: offset %0d, target 80 %s, %0d reports", offset,
+               sent ? "sent" : "stopped as uncorrectable", seen_errors.size());
+    end
+  endtask
+
   task automatic test_flips();
     for (int kind = 0; kind < 5; kind++) begin
       for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
@@ -1208,6 +1276,7 @@ module mln_golden_file_tb;
       "scrub_double": test_scrub_double();
       "scrub_port":   test_scrub_port();
       "restore_held": test_restore_held();
+      "count_fold_double": test_count_fold_double();
       "cut":          test_cut();
       "reset":        test_reset();
       "random":       test_random();
