@@ -171,19 +171,20 @@ Scope of the netlist test                  Three tests (``program_all``, ``rollb
 Read grant path timing                     A read is requested, chosen and granted, and its AR payload is
                                            loaded, in one cycle, as section 7.1 of the specification
                                            requires. In ``make synth`` of the full build (worst setup slack
-                                           +136.4 ps, 28 endpoints below the 174 ps margin) 12 endpoints of
-                                           this path, from the pair controller's RUN copy to the AR
-                                           register, hold 136.4 ps. In the base build (+140.3 ps, 10
-                                           endpoints below the margin) all 10 run from the arbiter to the
-                                           AR register. Runs of nearly the same RTL moved these paths by
-                                           more than 100 ps, down to -25.0 ps in the full build. Most of
-                                           their delay is in buffer trees behind the request and grant
-                                           nets.
-Record queue timing                        In the same full build run the fault unit's record queue of one
-                                           pair holds 16 endpoints at 154.5 ps, from its count into its
-                                           entries. A change that wrote every free entry in every cycle
-                                           gave between -26.2 and 65.5 ps on this group in four runs and
-                                           was taken back.
+                                           +63.5 ps, 51 endpoints below the 174 ps margin) every endpoint
+                                           below the margin is on this path: 47 from the pair controller's
+                                           RUN copy to the AR register (63.5 ps), and 4 into the store
+                                           buffer, the arbiter and a fill slot. The base build, one main
+                                           merge earlier, gave +140.3 ps with 10 endpoints below the
+                                           margin, all from the arbiter to the AR register. Runs of nearly
+                                           the same RTL moved these paths by more than 100 ps, down to
+                                           -25.0 ps in the full build. Most of their delay is in buffer
+                                           trees behind the request and grant nets.
+Record queue timing                        The fault unit's record queue of one pair held 16 endpoints at
+                                           154.5 ps, from its count into its entries, in the full build
+                                           one main merge earlier, and none in the latest run. A change
+                                           that wrote every free entry in every cycle gave between -26.2
+                                           and 65.5 ps on this group in four runs and was taken back.
 APB read word                              PRDATA, PSLVERR and the gate of PRDATA come from the word and
                                            the read flag taken in the setup phase. An access phase that
                                            does not follow a setup phase with the same PADDR and PWRITE,
