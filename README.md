@@ -118,7 +118,7 @@ that produced it; the targets are the requirements' figures.
 | No unverified store on AW or W; a fenced pair issues nothing new | always | proved by induction in the base and rollback builds | `make formal` |
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached; the six added since (C19 to C24) reached in a run of only the tests that hit them | `make coverage` |
-| Mutants | every one caught, at most two waived | 34 rows in the run: 32 killed, 2 equivalent mutants waived with reasons; 6 rows left the run because RTL changes rewrote their lines | `make mutants` |
+| Mutants | every one caught, at most two waived | 52 rows in the run: 50 killed, 2 equivalent mutants waived with reasons; 7 rows left the run because RTL changes rewrote their lines. Every unit with logic holds two rows or more, except the SECDED encoder and the two tag parity units, which have one line of logic each | `make mutants` |
 | Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass, and the cache misses by 14.0 ps (setup) and 43.4 ps (hold) and the scrubber by 18.2 ps (setup). Every net is routed with no DRC violation in all ten. The figures of each run are in `layout/README.rst` | `make pnr` |
 | Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | eight of the ten unit runs proved equal to this release's RTL. The cache and golden-file runs predate their last RTL change and are not equivalent to it, so they must be laid out again. All ten were proved against the RTL they were made from | `make equiv` |
 | Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 188,291 cells, 309 s | `make equiv-top` |
