@@ -195,4 +195,17 @@ Scope of the replay proof                  ``replay.sby`` proves the rule on the
                                            restarted load with another address or size counts as a new
                                            load, so a core that re-executes the instruction with another
                                            address reads both addresses, after ``EVT_REPLAY_DIVERGE``.
+Pair unit tests and the rollback paths     The pair unit testbenches build ``mln_pair`` in the base build
+                                           only. A probe of one-line faults in ``mln_pair`` found faults
+                                           on the restore last flag, the restore word select, the commit
+                                           flag to the pair controller and the fetch ready and accept
+                                           terms that pass every pair unit test. They were not run
+                                           against the top-level tests, and no row of the mutant table
+                                           holds these lines.
+Burst of pair 3 after reset                The arbiter leaves pair 3 at the turn with its burst used up
+                                           after a reset, so that the order starts at pair 0. When pair 3
+                                           gets the first grant after a reset, that grant does not start a
+                                           burst, and pair 3 keeps the turn for one grant instead of up to
+                                           its weight. The testbench model does the same, so no test
+                                           shows it.
 =========================================  ================================================================
