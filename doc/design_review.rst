@@ -227,9 +227,8 @@ A later release changed four parts of the design: the cache writes every
 invalidation and every completed fill into its valid bits one cycle after the
 decision and bypasses the pending updates into the set reads, the golden file
 writes corrected words back during a restore and holds a register write-back
-that loses the write port, the restart figure of section 14 leaves out the
-drain cycles of verified stores waiting for the write channel, and the pair
-controller drives the read requests from a copy of its RUN flop. These
+that loses the write port, and the restart figure of section 14 leaves out
+the drain cycles of verified stores waiting for the write channel. These
 changes were reviewed by a reviewer who had no part in them, with the
 requirements and the changed RTL and specification.
 
@@ -244,9 +243,16 @@ double-error cut and a pair reset, two flips in the base of the retire count
 one to eight cycles after the count that starts a fold, and a scrub read
 acknowledged in the cycle in which the restore level drops. The count is then
 either restored with its true value, reported once as corrected, or stops the
-stream as uncorrectable, and the acknowledge follows section 6.6.4. The RUN
-flop copy has the same next state and reset as the flop it copies, and no
-fault was found in it. The table below gives the faults that were shown.
+stream as uncorrectable, and the acknowledge follows section 6.6.4. The table
+below gives the faults that were shown.
+
+The timing changes of the pair controller (a copy of its RUN flop for the
+read requests and the store buffer), the store buffer, commit queue, AXI
+master, arbiter and APB registers were not in main at this review. They were
+read on their own branch. An APB read whose access phase a requester holds
+through a block reset returned zero there instead of the reset value of
+section 12.4. It was fixed on that branch, and ``regs_reset_held_read``
+covers it. No other fault was found in those changes.
 
 ====  ==============================================  ========  ==============================================  ============================================
 Row   Failing case                                    Severity  Fix                                             Covered by
