@@ -52,26 +52,28 @@ Test                                       Reason
 The table lists each target of the requirements that is missed, with the best
 figure and the make target that measured it.
 
-=======================================  ===========  ========================================  ===============
+=======================================  ===========  ========================================  =====================
 Target                                   Requirement  Best figure                               Measured by
-=======================================  ===========  ========================================  ===============
-Clock of the full build at the slow      575 MHz      worst setup slack -28.5 ps on this        ``make synth``
-corner                                                release, -14.7 ps one change before it
+=======================================  ===========  ========================================  =====================
+Clock margin of 10% in synthesis         575 MHz      full build +63.5 ps with 51 endpoints     ``make synth-builds``
+of the full, base and scrubber builds                 below 174 ps, +136.4 ps with 28 one
+                                                      merge earlier; base +141.7 ps with 9;
+                                                      scrubber +154.3 ps with 29
 Layout of ``mln_icache``                 575 MHz      setup slack -14.0 ps at WC on 10 flops    ``make pnr``
                                                       of the fill slots, hold slack -43.4 ps
                                                       at BC on their two state flops
 Layout of ``mln_scrubber``               575 MHz      setup slack -18.2 ps at WC on one bit of  ``make pnr``
                                                       the golden file request output
-=======================================  ===========  ========================================  ===============
+=======================================  ===========  ========================================  =====================
 
-Two rounds of RTL changes were made for the clock (section 5 of the synthesis
-notes in ``syn/README.rst``): the arbiter's choice is worked out ahead of the
-requests, the cache takes its out-of-reset term from a flop instead of the
-reset net, the golden file's scrub write-back and read stage were shortened,
-the replay slot payload left the grant path, and the APB read data is one
-table lookup. The full build still misses the clock, and several thousand
-endpoints hold less than 10% of the period, which the layout would lose. The
-base build meets 575 MHz in synthesis.
+Every build meets 575 MHz in synthesis, and the rollback build holds the 10%
+margin that the release takes as its criterion, because placement wires and
+the clock tree take more than that. Two rounds of RTL changes moved the cache,
+the golden file, the commit queue, the arbiter, the store buffer and the APB
+read path off the margin (section 5 of the synthesis notes in
+``syn/README.rst``). The endpoints left below it are on the read request,
+choice and grant path into the AR register, and in the fault unit's record
+queue (section 4, "Read grant path timing" and "Record queue timing").
 
 4  Weaknesses
 =============
@@ -84,8 +86,8 @@ with little margin. The table introduces each with its detail.
 Point                                      Detail
 =========================================  ================================================================
 Victim fill latency margin                 In the pair 0 storm the fills after pair 0's first error take
-                                           up to 48 cycles on two of six seeds, exactly the requirement's
-                                           figure. Any added fill cycle breaks the target.
+                                           up to 47 or 48 cycles depending on the seed, against the
+                                           requirement's 48. Any added fill cycle breaks the target.
 Restart under backpressure                 The restart figure of section 14 leaves out the drain cycles in
                                            which verified stores wait for AW or W behind other pairs'
                                            writes, as part of the AXI drain. Under the random backpressure
@@ -120,9 +122,6 @@ Restore length in the controller proof     ``pair_ctrl.sby`` assumes that the go
                                            simulation only.
 Synthesis variation                        Worst setup slack moves by more than 100 ps between runs of
                                            nearly the same RTL.
-Synthesis endpoint report                  The synthesis script reports at most 500 endpoints, so the
-                                           count of endpoints below a slack bound was taken from a longer
-                                           report run outside the repository.
 Run time of ``make ci``                    A clean run took 38 minutes on an eight-core machine, above the
                                            half hour the requirements aim at. Coverage takes 20 of them,
                                            mostly to build the four top-level models in Verilator.
@@ -174,9 +173,9 @@ Read grant path timing                     A read is requested, chosen and grant
                                            +63.5 ps, 51 endpoints below the 174 ps margin) every endpoint
                                            below the margin is on this path: 47 from the pair controller's
                                            RUN copy to the AR register (63.5 ps), and 4 into the store
-                                           buffer, the arbiter and a fill slot. The base build, one main
-                                           merge earlier, gave +140.3 ps with 10 endpoints below the
-                                           margin, all from the arbiter to the AR register. Runs of nearly
+                                           buffer, the arbiter and a fill slot. The base build gave
+                                           +141.7 ps with 9 endpoints below the margin, all from the
+                                           pair controller's RUN copy to the AR register. Runs of nearly
                                            the same RTL moved these paths by more than 100 ps, down to
                                            -25.0 ps in the full build. Most of their delay is in buffer
                                            trees behind the request and grant nets.
