@@ -85,11 +85,11 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     mln_lockstep_cmp  {104 47}
     mln_commit_queue  {108 48}
     mln_store_buffer  {103 49}
-    mln_icache        {336 73}
+    mln_icache        {266 73}
     mln_golden_file   {204 42}
     mln_scrubber      { 36 14}
     mln_fill_arbiter  { 48 21}
-    mln_axi_master    { 50 20}
+    mln_axi_master    { 78 20}
     mln_fault_unit    {142 69}
   }
 
