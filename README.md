@@ -1,5 +1,7 @@
 # Melun-DCLS
 
+Release 1.0
+
 Melun-DCLS (`mln_dcls_top`) is the safety subsystem around four lockstep pairs
 of RV64 cores. Each pair has a main core, which drives the block, and a shadow
 core, which runs the same program two cycles later and feeds only the
@@ -51,7 +53,7 @@ synthesized.
 | Lockstep comparator | shadow inputs driven from a two-stage delay line; fetch, data and retire channels compared word for word; the first mismatch latches and closes the core ports |
 | Commit queue | the verified retire stream leaves only after an instruction's final record is compared |
 | Verified store buffer | eight entries; a store reaches AW and W only after the shadow's copy matched; device loads issue only with nothing older uncompared; a replay slot answers a device load re-executed after a rollback with its data and status, so it is read on the bus once |
-| Golden register file | x1 to x31, f0 to f31, 16 CSR slots, the next PC and the retire count as (72,64) SECDED words, written only from committed records; the count is a coded base and a coded delta folded every four commits; initialised with the reset state after every reset |
+| Golden register file | x1 to x31, f0 to f31, 16 CSR slots, the next PC and the retire count as (72,64) SECDED words, changed only by committed records and by the write-back of a corrected word's own value from a restore or the scrubber; the count is a coded base and a coded delta folded every four commits; initialised with the reset state after every reset |
 | Pair controller | RESET, RUN, DRAIN, RESTORE, HELD, FENCED; a mismatch fences and drains the pair, then streams the 81 golden words to both cores and releases them; the fourth mismatch without K clean instructions between, or a golden double error, holds the pair |
 | Scrubber | walks the 256 cache rows and then the 81 golden words in idle array cycles, with a forced read after `SCRUB_INTERVAL` idle-less cycles, so a sweep ends within 256 x (N + 1) + 81 + 5 cycles; invalidates bad lines and sets, corrects single golden errors in place |
 | Fill arbiter | one read per cycle, weighted round-robin with an earliest-deadline override that grants every waiting pair within four fills; a token bucket per pair demotes and then fences a pair that keeps refetching; a pair that has not yet proven itself is kept off the read channel |
@@ -88,7 +90,7 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make mutants` | deliberate one-line RTL faults of `mutants/table.tsv` against their tests |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, one model per build |
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
-| `make synth` | full-size synthesis at the slow corner and 575 MHz |
+| `make synth` | full-size synthesis of the full build at the slow corner and 575 MHz, every endpoint below the 10% margin listed and grouped by unit; `make synth-builds` runs the four builds |
 | `make pnr` | layout of every unit at 575 MHz, setup at the slow and hold at the fast corner; too long for `make ci` and not part of it |
 | `make equiv` | every routed netlist of the layout proved equal to its RTL unit, and `make equiv-top` the synthesized full top |
 | `make gate` | the synthesized full top runs three top-level tests in the simulator from x, with every control output checked for known values after reset |
@@ -105,12 +107,12 @@ that produced it; the targets are the requirements' figures.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Clock | 575 MHz (1739 ps) at the slow corner | missed: full build worst setup slack -28.5 ps (best -14.7 ps one change earlier), 192,155 cells, 83,377 um2 with macros, synthesis only; base build +24.0 ps | `make synth` |
+| Clock | 575 MHz (1739 ps) at the slow corner, with 10% of the period (174 ps) left in synthesis | met in every build; margin held by the rollback build (+198.8 ps) and missed by the full (+63.5 ps, 51 endpoints below 174 ps), base (+141.7 ps, 9) and scrubber (+154.3 ps, 29) builds; full build 192,221 cells, 83,902 um2 with macros | `make synth-builds` |
 | Fetch hit | one fetch per cycle, three-cycle latency | three cycles, back to back, in every build | `make test` (`top_target_hit_latency`, `top_target_hit_latency_full`) |
 | Single-bit data error on a hit, idle system | corrected instruction within 32 cycles | 25 to 26 cycles | `make test` (`top_target_corrected_32`) |
-| Mismatch to both cores restarted, AXI drain excluded | within 120 cycles | worst 93 cycles over 56 restarts in the rollback and full builds, also under random backpressure with the waits of verified stores for the write channel left out as AXI drain (116 with them counted in), 91 to 93 with the scrubber at N = 1 | `make test` (`top_target_restart_120`, `top_target_restart_120_full`, `top_target_restart_120_busy`, `top_target_restart_120_busy_full`, `top_scrub_restart_120`) |
-| Victim throughput in the pair 0 error storm | at least 90% of quiet | 99.0% or more | `make test` (`top_target_storm`) |
-| Victim fill latency in the storm | within 48 cycles | at most 37 cycles at cold start and 48 after pair 0's first error, over six seeds | `make test` (`top_target_storm`, `top_r6_storm`) |
+| Mismatch to both cores restarted, AXI drain excluded | within 120 cycles | worst 93 cycles over 56 restarts in the rollback and full builds, also under random backpressure with the waits of verified stores for the write channel left out as AXI drain (up to 146 with them counted in, `top_target_restart_120_stores`), 91 to 93 with the scrubber at N = 1 | `make test` (`top_target_restart_120`, `top_target_restart_120_full`, `top_target_restart_120_busy`, `top_target_restart_120_busy_full`, `top_scrub_restart_120`) |
+| Victim throughput in the pair 0 error storm | at least 90% of quiet | 99.7% or more | `make test` (`top_target_storm` and its rollback and full-build twins) |
+| Victim fill latency in the storm | within 48 cycles | at most 37 cycles at cold start and 47 after pair 0's first error | `make test` (`top_target_storm`, `top_r6_storm` and their twins in other builds) |
 | Grant bound | within four fills | proved by k-induction for any weights 1 to 4 | `make formal`, `make test` (`arbiter_r7`) |
 | Scrub sweep, fetch port busy every cycle | 256 x (N + 1) + 81 plus pipeline depth | 512 and 16,640 cycles at N = 1 and 64 in the scrubber build, 598 and 16,726 in the full build, equal to the bound; the bound proved by k-induction at 4 rows and 3 golden words for any N from 1 and any fetch traffic | `make test` (`scrubber_busy`, `top_scrub_sweep_busy`), `make formal` |
 | Retry limit, HELD and FENCED | the fourth mismatch without K commits between retries, or a golden double error in RESTORE, ends in HELD; a pair in HELD or FENCED issues nothing and keeps both cores in reset; RESTORE ends in RUN or HELD | proved by k-induction in the rollback build, RESTORE at most 85 cycles when the golden file ends its stream by cycle 84 | `make formal` |
