@@ -53,10 +53,12 @@ $(addprefix pnr-run-,$(PNR_UNITS)): pnr-run-%:
 	@cp $(SYN_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
 	@$(MAKE) --no-print-directory pnr-flow-$*
 
-# The flow alone, which goes on from the last stage that finished
+# The flow alone, which goes on from the last stage that finished. It runs
+# without the caller's job slots, because under `make pnr -j` the stock flow
+# makefile loses its floorplan and route SDC rules.
 $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@echo "layout of $*, log in $(PNR_DIR)/$*/flow.log"
-	@$(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
+	@MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) \
 	  DESIGN_NAME=$* \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) \
