@@ -183,7 +183,7 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
     mln_golden_file   golden_scrub_event_o      0.15  {mln_scrubber     golden_scrub_event_i}
     mln_scrubber      scrub_ctrl_sweep_done_o   0.15  {mln_pair_ctrl    scrub_ctrl_sweep_done_i}
     mln_scrubber      scrub_fcu_event_o         0.28  {mln_fault_unit   pair_fcu_event_i}
-    mln_scrubber      scrub_golden_req_o        0.20  {mln_golden_file  scrub_golden_req_i}
+    mln_scrubber      scrub_golden_req_o        0.23  {mln_golden_file  scrub_golden_req_i}
     mln_scrubber      scrub_icache_req_o        0.15  {mln_icache       scrub_icache_req_i}
     mln_fill_arbiter  arb_axi_rd_o              0.85  {mln_axi_master   arb_axi_rd_i}
     mln_fill_arbiter  arb_pair_grant_o          0.78  {mln_icache       arb_icache_grant_i
