@@ -132,20 +132,19 @@ The units are laid out one by one, and the assembled top is not laid out.
 
 `doc/known_issues.rst` keeps the full list. In short:
 
-- The full build misses 575 MHz in synthesis at the slow corner (worst setup
-  slack -28.5 ps, `make synth`), and thousands of endpoints hold less than 10%
-  of the period. Two rounds of RTL changes did not close it.
-- Two of the ten unit layouts miss 575 MHz after routing: the cache by
-  14.0 ps (setup) and 43.4 ps (hold), the scrubber by 18.2 ps (setup)
-  (`make pnr`). The assembled top is not laid out.
-- The routed netlists of the cache and the golden file predate their last
-  RTL change and are not equivalent to this release (`make equiv`). The full
-  top's equivalence proof runs with the checker's control rule off. The
-  netlist tests run without timing and with macro models written for them.
-- The golden file has concurrent assertions in simulation but no formal
-  proof. The scrubber's sweep bound is proved at 4 rows and 3 golden words,
-  not at the shipped size.
-- The victim fill latency in the storm meets 48 cycles with no margin on some
-  seeds. Under random backpressure the restart meets 120 cycles because the
-  waits of verified stores behind other pairs' writes count as AXI drain.
-  Counted in, they gave up to 139 cycles.
+- Every build meets 575 MHz in synthesis, but only the rollback build keeps
+  10% of the period on every endpoint. The full build has 51 endpoints below
+  that margin (worst +63.5 ps), all on the read request, choice and grant path
+  into the AR register, and the base and scrubber builds 9 and 29
+  (`make synth-builds`).
+- The units are laid out one by one, and the assembled top with its clock
+  tree and the wires between units is not laid out (`make pnr`).
+- The full top's equivalence proof runs with the checker's control rule off,
+  and the netlist tests run without timing and with macro models written for
+  them.
+- The golden file proofs are bounded at reduced sizes, and the scrubber's
+  sweep bound is proved at 4 rows and 3 golden words.
+- The victim fill latency in the storm is within one cycle of 48. Under random
+  backpressure the restart meets 120 cycles because the waits of verified
+  stores behind other pairs' writes count as AXI drain. Counted in, they give
+  up to 146 cycles (`top_target_restart_120_stores`, a known failing test).
