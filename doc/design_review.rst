@@ -277,8 +277,8 @@ M2    Set S holds line L0 with a bad tag, and L1 is   low       A tag finding cl
       of L1 misses and fills again, where section               were registered.
       9.2 skips a way filled after the read.
 M3    Under the random backpressure of the program    medium    None. The reading of section 14 stands,         ``top_target_restart_120_stores``,
-      tests (seed 32, full build), pair 0 takes 206             because the customer asked for these waits to   ``top_target_restart_120_stores_full``
-      cycles from the mismatch to the shadow                    count as AXI drain in this release. The two     (known issues, recording the figure)
+      tests (seed 32, full build), pair 0 takes 206             because the requirements' AXI drain is read     ``top_target_restart_120_stores_full``
+      cycles from the mismatch to the shadow                    to hold these waits in this release. The two    (known issues, recording the figure)
       release, with 60 DRAIN cycles of reads or                 tests stay as known failures that record the
       issued stores and 55 in which verified                    figure with the waits counted in, and the
       stores wait for AW behind other pairs. The                known issues list it as a weakness. The drain
