@@ -22,11 +22,12 @@ Layout of the assembled top            ``make pnr`` lays out the ten units one b
                                        between units and the glue of ``mln_pair`` and the top
                                        (1,672 flops of the shadow delay lines, port gating and
                                        the reset synchronizer) are in no layout run.
-Routed-netlist equivalence of the      the layout runs of ``mln_icache`` and
-cache and the golden file              ``mln_golden_file`` were made before their last RTL
-                                       change. ``make equiv`` finds them not equivalent to
-                                       this release, so they must be laid out again and
-                                       proved. The other eight runs are proved.
+Routed-netlist equivalence             eight of the ten layout runs were made before the
+                                       last RTL changes of this release. ``make equiv``
+                                       finds them not equivalent to it (``mln_pair_ctrl``
+                                       is refused, since it gained a port), so they must be
+                                       laid out again and proved. ``mln_scrubber`` and
+                                       ``mln_lockstep_cmp`` are proved.
 Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
                                        not at 256 rows and 81 words. The scrubber uses its size
                                        only in the compares for the last row and target.

@@ -737,34 +737,41 @@ proof, and vary by a factor of two between runs.
 =============================  =======================  ==============  ========  =====================================
 Run                            Netlist                  Cells           Run time  Result
 =============================  =======================  ==============  ========  =====================================
-equivalence of the top         full top, synthesized    188,291 and 72  309 s     proved, control rule off, every clock
+equivalence of the top         full top, synthesized    192,149 and 72  296 s     proved, control rule off, every clock
                                                         macros                    and clear pin traced
-equivalence, routed            ``mln_fill_arbiter``     2,495           7 s       proved
-equivalence, routed            ``mln_axi_master``       4,747           5 s       proved
-equivalence, routed            ``mln_fault_unit``       20,035          26 s      proved
-equivalence, routed            ``mln_scrubber``         580             4 s       proved
-equivalence, routed            ``mln_pair_ctrl``        679             4 s       proved
-equivalence, routed            ``mln_commit_queue``     6,933           9 s       proved
-equivalence, routed            ``mln_lockstep_cmp``     8,365           6 s       proved
-equivalence, routed            ``mln_store_buffer``     8,885           24 s      proved
-equivalence, routed            ``mln_golden_file``      14,363          92 s      not equivalent, laid out
-                                                        and 2 macros              before the last RTL change
-equivalence, routed            ``mln_icache``           32,684          186 s     not equivalent, laid out
-                                                        and 16 macros             before the last RTL change
-netlist ``program_all``        full top, synthesized    188,291 and 72  29 s      passed, 42,096 cycles, 42,230 checked
+equivalence, routed            ``mln_fill_arbiter``     2,495           10 s      not equivalent, laid out before
+                                                                                  the last RTL change
+equivalence, routed            ``mln_axi_master``       4,747           5 s       not equivalent, laid out before
+                                                                                  the last RTL change
+equivalence, routed            ``mln_fault_unit``       20,035          70 s      not equivalent, laid out before
+                                                                                  the last RTL change
+equivalence, routed            ``mln_scrubber``         580             1 s       proved
+equivalence, routed            ``mln_pair_ctrl``        679             0 s       refused, the RTL gained a port
+                                                                                  after layout
+equivalence, routed            ``mln_commit_queue``     6,933           13 s      not equivalent, laid out before
+                                                                                  the last RTL change
+equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
+equivalence, routed            ``mln_store_buffer``     8,885           33 s      not equivalent, laid out before
+                                                                                  the last RTL change
+equivalence, routed            ``mln_golden_file``      14,363          52 s      not equivalent, laid out before
+                                                        and 2 macros              the last RTL change
+equivalence, routed            ``mln_icache``           32,684          119 s     not equivalent, laid out before
+                                                        and 16 macros             the last RTL change
+netlist ``program_all``        full top, synthesized    192,149 and 72  68 s      passed, 42,096 cycles, 42,230 checked
                                                         macros                    for unknown outputs
-netlist ``rollback_programs``  as above                 as above        28 s      passed, 34 rollbacks, 43,796 cycles
+netlist ``rollback_programs``  as above                 as above        69 s      passed, 34 rollbacks, 43,796 cycles
                                                                                   checked
-netlist ``reset_pair``         as above                 as above        32 s      passed, 60,604 cycles checked
-netlist without reset          as above                 as above        8 s       passed, unknown outputs reported in
+netlist ``reset_pair``         as above                 as above        47 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        12 s      passed, unknown outputs reported in
                                                                                   all 1,993 cycles checked
 =============================  =======================  ==============  ========  =====================================
 
 The routed netlists are those of the ten layout runs, made before the last
-changes of the cache and the golden file. All ten were proved equal to the RTL
-they were laid out from, and eight of them are equal to this release's RTL.
-The cache and the golden file must be laid out again and proved. The proofs
-do not depend on timing, so they also hold for the runs that miss their clock.
+RTL changes of this release. All ten were proved equal to the RTL they were
+laid out from, and two of them (``mln_scrubber`` and ``mln_lockstep_cmp``) are
+equal to this release's RTL. The other eight must be laid out again and
+proved. The proofs do not depend on timing, so they also hold for the runs
+that miss their clock.
 The logic of ``mln_pair`` and of the top outside these units (the shadow delay
 lines, the port gating and the reset synchronizer) is in no layout run, and
 only the proof of the synthesized top covers it.
@@ -777,8 +784,8 @@ therefore not checked by that proof. In their place, ``make equiv-top`` traces
 every clock and clear pin of the netlist back through buffers and inverters
 (``scripts/netlist_controls.py``) and fails unless each clock pin reaches
 ``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
-only ``rst_ni`` clears. On this release all 42,686 clock pins reach ``clk_i``,
-20,430 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
+only ``rst_ni`` clears. On this release all 42,752 clock pins reach ``clk_i``,
+20,795 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
 rest are tied. The unit proofs keep the rule, since no unit holds the
 synchronizer.
 

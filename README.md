@@ -120,8 +120,8 @@ that produced it; the targets are the requirements' figures.
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached; the six added since (C19 to C24) reached in a run of only the tests that hit them | `make coverage` |
 | Mutants | every one caught, at most two waived | 34 rows in the run: 32 killed, 2 equivalent mutants waived with reasons; 6 rows left the run because RTL changes rewrote their lines | `make mutants` |
 | Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass, and the cache misses by 14.0 ps (setup) and 43.4 ps (hold) and the scrubber by 18.2 ps (setup). Every net is routed with no DRC violation in all ten. The figures of each run are in `layout/README.rst` | `make pnr` |
-| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | eight of the ten unit runs proved equal to this release's RTL. The cache and golden-file runs predate their last RTL change and are not equivalent to it, so they must be laid out again. All ten were proved against the RTL they were made from | `make equiv` |
-| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 188,291 cells, 309 s | `make equiv-top` |
+| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | two of the ten unit runs (scrubber, lockstep comparator) proved equal to this release's RTL. The other eight predate the last RTL changes and are not equivalent to it, so they must be laid out again. All ten were proved against the RTL they were made from | `make equiv` |
+| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 192,149 cells, 296 s | `make equiv-top` |
 | Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles | `make gate` |
 
 The units are laid out one by one, and the assembled top is not laid out.
@@ -136,8 +136,8 @@ The units are laid out one by one, and the assembled top is not laid out.
 - Two of the ten unit layouts miss 575 MHz after routing: the cache by
   14.0 ps (setup) and 43.4 ps (hold), the scrubber by 18.2 ps (setup)
   (`make pnr`). The assembled top is not laid out.
-- The routed netlists of the cache and the golden file predate their last
-  RTL change and are not equivalent to this release (`make equiv`). The full
+- Eight of the ten routed unit netlists predate the last RTL changes and are
+  not equivalent to this release (`make equiv`). The full
   top's equivalence proof runs with the checker's control rule off. The
   netlist tests run without timing and with macro models written for them.
 - The golden file has concurrent assertions in simulation but no formal
