@@ -22,12 +22,6 @@ Layout of the assembled top            ``make pnr`` lays out the ten units one b
                                        between units and the glue of ``mln_pair`` and the top
                                        (1,672 flops of the shadow delay lines, port gating and
                                        the reset synchronizer) are in no layout run.
-Routed-netlist equivalence             eight of the ten layout runs were made before the
-                                       last RTL changes of this release. ``make equiv``
-                                       finds them not equivalent to it (``mln_pair_ctrl``
-                                       is refused, since it gained a port), so they must be
-                                       laid out again and proved. ``mln_scrubber`` and
-                                       ``mln_lockstep_cmp`` are proved.
 Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
                                        not at 256 rows and 81 words. The scrubber uses its size
                                        only in the compares for the last row and target.
@@ -60,11 +54,14 @@ Clock margin of 10% in synthesis         575 MHz      full build +63.5 ps with 5
 of the full, base and scrubber builds                 below 174 ps, +136.4 ps with 28 one
                                                       merge earlier; base +141.7 ps with 9;
                                                       scrubber +154.3 ps with 29
-Layout of ``mln_icache``                 575 MHz      setup slack -14.0 ps at WC on 10 flops    ``make pnr``
-                                                      of the fill slots, hold slack -43.4 ps
-                                                      at BC on their two state flops
-Layout of ``mln_scrubber``               575 MHz      setup slack -18.2 ps at WC on one bit of  ``make pnr``
-                                                      the golden file request output
+Layout of ``mln_icache``                 575 MHz      setup slack -7.6 ps at WC on the state    ``make pnr``
+                                                      flops of the two fill slots, from the
+                                                      arbiter grant; -14.0 ps and -22.8 ps
+                                                      in the two runs before
+Layout of ``mln_axi_master``             575 MHz      setup slack -5.3 ps at WC on two bits     ``make pnr``
+                                                      of the AR payload register; +0.8 ps in
+                                                      the run before, with an estimated tree
+                                                      latency
 =======================================  ===========  ========================================  =====================
 
 Every build meets 575 MHz in synthesis, and the rollback build holds the 10%
@@ -74,7 +71,11 @@ the golden file, the commit queue, the arbiter, the store buffer and the APB
 read path off the margin (section 5 of the synthesis notes in
 ``syn/README.rst``). The endpoints left below it are on the read request,
 choice and grant path into the AR register, and in the fault unit's record
-queue (section 4, "Read grant path timing" and "Record queue timing").
+queue (section 4, "Read grant path timing" and "Record queue timing"). The
+two unit layouts that miss fail on the same read grant path, after two
+attempts each. Closing it needs a stage between the arbiter's choice and the
+AR register, which the fill latency of the storm (47 of 48 cycles) cannot pay
+for today.
 
 4  Weaknesses
 =============
@@ -150,20 +151,16 @@ Macro models of the netlist test           The fake SRAM and register-file macro
 Unit layout budgets                        The port budgets of the unit runs come from unit synthesis
                                            with the top's 0.30 port budgets, and each run's port delays
                                            are moved by a clock tree latency measured in an earlier
-                                           layout of the unit. The final trees differ (the cache's latest
-                                           leaf is at 266 ps against the 336 ps used, the AXI master's at
-                                           78 ps against 50 ps), and the top's own tree is not built, so
-                                           timing across unit boundaries is checked only against these
-                                           budgets. Re-measuring the cache's latency would give its inputs
-                                           about 70 ps more, which was not tried after two attempts.
+                                           layout of the unit. The trees of the release runs differ from
+                                           these by a few tens of picoseconds, and the top's own tree is
+                                           not built, so timing across unit boundaries is checked only
+                                           against these budgets.
 Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and
-                                           outputs. The cache grows from 21,922 cells in synthesis to
-                                           37,927 routed, close to the 40,000 cells allowed for one run,
-                                           and the AXI master from 1,746 to 5,000.
-Unit layouts with little slack             The AXI master passes setup by 0.8 ps, from the arbiter's read
-                                           request into the AR register, and the pair controller by
-                                           5.3 ps, from the scrubber's sweep flag through the unit to its
-                                           status output.
+                                           outputs. The cache grows from 20,587 cells in synthesis to
+                                           36,147 routed, close to the 40,000 cells allowed for one run,
+                                           and the AXI master from 1,749 to 5,018.
+Unit layouts with little slack             The pair controller passes setup by 5.6 ps, and the two runs
+                                           that miss are within 8 ps (section 3).
 Scope of the netlist test                  Three tests (``program_all``, ``rollback_programs`` and
                                            ``reset_pair``) run on the synthesized netlist, without timing
                                            and without array or golden flips, since the backdoor needs the

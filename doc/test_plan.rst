@@ -739,24 +739,18 @@ Run                            Netlist                  Cells           Run time
 =============================  =======================  ==============  ========  =====================================
 equivalence of the top         full top, synthesized    192,149 and 72  296 s     proved, control rule off, every clock
                                                         macros                    and clear pin traced
-equivalence, routed            ``mln_fill_arbiter``     2,495           10 s      not equivalent, laid out before
-                                                                                  the last RTL change
-equivalence, routed            ``mln_axi_master``       4,747           5 s       not equivalent, laid out before
-                                                                                  the last RTL change
-equivalence, routed            ``mln_fault_unit``       20,035          70 s      not equivalent, laid out before
-                                                                                  the last RTL change
-equivalence, routed            ``mln_scrubber``         580             1 s       proved
-equivalence, routed            ``mln_pair_ctrl``        679             0 s       refused, the RTL gained a port
-                                                                                  after layout
-equivalence, routed            ``mln_commit_queue``     6,933           13 s      not equivalent, laid out before
-                                                                                  the last RTL change
-equivalence, routed            ``mln_lockstep_cmp``     8,365           2 s       proved
-equivalence, routed            ``mln_store_buffer``     8,885           33 s      not equivalent, laid out before
-                                                                                  the last RTL change
-equivalence, routed            ``mln_golden_file``      14,363          52 s      not equivalent, laid out before
-                                                        and 2 macros              the last RTL change
-equivalence, routed            ``mln_icache``           32,684          119 s     not equivalent, laid out before
-                                                        and 16 macros             the last RTL change
+equivalence, routed            ``mln_icache``           31,537          14 s      proved
+                                                        and 16 macros
+equivalence, routed            ``mln_golden_file``      15,381          7 s       proved
+                                                        and 2 macros
+equivalence, routed            ``mln_fault_unit``       20,581          11 s      proved
+equivalence, routed            ``mln_store_buffer``     8,889           6 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,365           1 s       proved
+equivalence, routed            ``mln_commit_queue``     7,043           4 s       proved
+equivalence, routed            ``mln_axi_master``       4,765           2 s       proved
+equivalence, routed            ``mln_fill_arbiter``     2,393           2 s       proved
+equivalence, routed            ``mln_pair_ctrl``        697             1 s       proved
+equivalence, routed            ``mln_scrubber``         573             1 s       proved
 netlist ``program_all``        full top, synthesized    192,149 and 72  68 s      passed, 42,096 cycles, 42,230 checked
                                                         macros                    for unknown outputs
 netlist ``rollback_programs``  as above                 as above        69 s      passed, 34 rollbacks, 43,796 cycles
@@ -766,11 +760,9 @@ netlist without reset          as above                 as above        12 s    
                                                                                   all 1,993 cycles checked
 =============================  =======================  ==============  ========  =====================================
 
-The routed netlists are those of the ten layout runs, made before the last
-RTL changes of this release. All ten were proved equal to the RTL they were
-laid out from, and two of them (``mln_scrubber`` and ``mln_lockstep_cmp``) are
-equal to this release's RTL. The other eight must be laid out again and
-proved. The proofs do not depend on timing, so they also hold for the runs
+The routed netlists are those of the ten layout runs of this release
+(``make pnr``), proved by ``make equiv`` with four proofs at a time on an
+otherwise idle machine. The proofs do not depend on timing, so they also hold for the runs
 that miss their clock.
 The logic of ``mln_pair`` and of the top outside these units (the shadow delay
 lines, the port gating and the reset synchronizer) is in no layout run, and

@@ -121,8 +121,8 @@ that produced it; the targets are the requirements' figures.
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches over 227 tests of the four builds in Verilator; all 18 cover points reached; the six added since (C19 to C24) reached in a run of only the tests that hit them | `make coverage` |
 | Mutants | every one caught, at most two waived | 52 rows in the run: 50 killed, 2 equivalent mutants waived with reasons; 7 rows left the run because RTL changes rewrote their lines. Every unit with logic holds two rows or more, except the SECDED encoder and the two tag parity units, which have one line of logic each | `make mutants` |
-| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass, and the cache misses by 14.0 ps (setup) and 43.4 ps (hold) and the scrubber by 18.2 ps (setup). Every net is routed with no DRC violation in all ten. The figures of each run are in `layout/README.rst` | `make pnr` |
-| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | two of the ten unit runs (scrubber, lockstep comparator) proved equal to this release's RTL. The other eight predate the last RTL changes and are not equivalent to it, so they must be laid out again. All ten were proved against the RTL they were made from | `make equiv` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass; the cache misses setup by 7.6 ps and the AXI master by 5.3 ps, both on the read grant path. Every net is routed with no DRC violation and hold passes in all ten. Cells, area and slack of each run are in `layout/README.rst` | `make pnr` |
+| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 1 to 14 s each | `make equiv` |
 | Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 192,149 cells, 296 s | `make equiv-top` |
 | Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles | `make gate` |
 
