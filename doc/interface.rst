@@ -371,24 +371,43 @@ only in these cases:
 
 A fetch whose line is absent starts a demand fill, unless the line is already
 being filled, in which case the fetch waits for that fill. Each pair has two
-fill slots. A fill is one AXI4 WRAP burst of four 16-byte beats (section 8)
-that starts at the 32-byte half line holding the critical word. The fetch that
-started the fill is answered with its word as soon as the beat holding it has
-arrived (critical word forwarding). Each row is written in the cycle after its
-second beat, so the line can hit from the second cycle after its last beat.
-Fetches younger than the miss are answered in order after it, from the cache
-or from a later fill.
+fill slots. A fetch accepted in cycle t that misses, with no older fetch
+waiting and a fill slot free, requests its read in cycle t+3, the cycle in
+which a hit would be answered. A fill is one AXI4 WRAP burst of four 16-byte
+beats (section 8) that starts at the 32-byte half line holding the critical
+word. The fetch that started the fill is answered with its word in the cycle
+after the R beat holding it (critical word forwarding). Each row is written in
+the cycle after its second beat, so the line can hit from the second cycle
+after its last beat. Fetches younger than the miss are answered in order after
+it, from the cache or from a later fill.
 
 A fetch that finds its line already being filled is not answered from the
 beats. It waits until the line has been written and is then looked up again.
 If that fill failed, the fetch misses again and starts a new fill.
 
+Waiting fetches and the fetches behind them are replayed in order, one per
+cycle in which the arrays are free and no probe waits. A replayed fetch that
+misses requests its read three cycles after its replay, as a new fetch does.
+The replay starts in the first such cycle from:
+
+* the cycle in which the older fetch is answered from a beat, for the fetches
+  behind it,
+* the second cycle after the last row write of the fill that the fetch waits
+  for, or after the last beat when that fill fails,
+* the third cycle after that row write or beat when the fetch waits for a free
+  fill slot,
+* the cycle in which a tag parity or data error of the fetch raises its event.
+
 When a demand miss leaves the second slot free, the cache also checks the next
-sequential line (line address plus 64). A next line that is absent, not being
-filled and outside the device region is fetched as a prefetch, starting at its
-first half line. A pair that is not proven (section 7.3) makes no such check
-and no prefetch. A demand fetch that finds its line being prefetched waits for
-that fill, which keeps the read class of a prefetch (section 7.1).
+sequential line (line address plus 64, which wraps to line 0 at the top of the
+address space). A next line that is absent, not being filled and outside the
+device region is fetched as a prefetch, starting at its first half line. For a
+demand fetch accepted in cycle t, the probe is looked up in the first cycle
+from t+3 in which the arrays are free, and the prefetch requests its read three
+cycles later, in cycle t+6 at the earliest. A pair that is not proven (section
+7.3) makes no such check and no prefetch. A demand fetch that finds its line
+being prefetched waits for that fill, which keeps the read class of a prefetch
+(section 7.1).
 
 Which way a fill replaces is not visible at the ports. Replacement takes an
 invalid way first and otherwise the pseudo-LRU way, never a way that the other
@@ -473,8 +492,8 @@ answered with ``error`` high and raises ``EVT_DEVICE_FETCH``. It takes no token.
 A prefetch into the device region is dropped without an event.
 
 The region check is made when a fill is decided. Lines cached before the
-device region registers were changed stay valid. Software sets the region
-before it releases the pairs.
+device region registers were changed stay valid. Software writes the device
+region registers only while no pair is in RUN or DRAIN.
 
 5  Stores and Device Loads
 ==========================
@@ -573,8 +592,9 @@ raises its event in t+5 and requests its read from t+5.
 The main core's ``irq_defer`` rises in the second cycle of RESTORE when the
 slot holds a load, and falls in the cycle after the compare of the load's own
 final record. After a diverging load it stays high until the new load, which
-takes the slot when it issues, has committed in the same way. The shadow core
-sees it two cycles later.
+takes the slot when it issues, has committed in the same way. After a pair
+reset it falls in the cycle after the pair clear. The shadow core sees it two
+cycles later.
 
 A final record with the slot's PC (any final record when the slot has no PC)
 that commits while the armed slot has not yet answered the replayed load, a
@@ -655,6 +675,14 @@ two cycles. It is complete when all of these hold:
 * the store buffer and the commit queue are empty,
 * the cache signals no token take in that cycle.
 
+Each of the first three conditions holds from the cycle after the event that
+completes it: the write of a fill's last row (the cycle after its last beat
+unless a forced scrubber read delays it), the last beat of a failed fill, the
+R beat of the device load, the B response of the last store and the last
+record on ``dcls_trace_o``. A failed demand fill or error refetch whose first
+error beat is its last beat takes its token in the cycle after that beat,
+which holds the drain for one more cycle.
+
 Nothing that needs RUN is waited for. The last condition keeps the pair in
 DRAIN until the bucket has reported the overdraw of every take. The overdraw
 caused by an error beat that ends the last fill of a drain therefore still
@@ -709,8 +737,9 @@ An overdraw acts only in RUN and DRAIN. One reported in RUN, or in any cycle
 of a drain, ends the drain in FENCED unless a software pair reset started or
 joined that drain. A drain that a software pair reset started or joined always
 ends in RESET, and an overdraw in it is ignored for the state, because the
-pair clear refills the bucket. A software pair reset that arrives during DRAIN
-does not restart the drain.
+pair clear refills the bucket. A software pair reset that acts in a cycle of
+DRAIN, up to and including the cycle in which the drain is complete, joins the
+drain and does not restart it.
 
 The first overdraw of each fence, in RUN or in DRAIN, raises
 ``EVT_TOKEN_FENCE``, also when a software pair reset then decides the end of
@@ -835,12 +864,14 @@ the pair has no AXI read or store outstanding.
 
 The retry count clears when K instructions (``RETRY_WINDOW``) have committed
 without a mismatch since the pair last entered RUN. It reads zero from the
-second cycle after the compare of the K-th final record. K = 0 turns the
-window off, and the count then clears only with a pair clear or a block
-reset. A mismatch drain that ends with the retry count at 3 ends in HELD, so
-a pair runs its first try and three retries. A mismatch while the golden state
-is unusable also ends in HELD. The comparator is off during DRAIN and RESTORE,
-and a second fault in that window does not start a second rollback.
+second cycle after the compare of the K-th final record. A nonzero K written at
+or below the commits made since the pair entered RUN clears the count from the
+second cycle after the write's access phase. K = 0 turns the window off, and
+the count then clears only with a pair clear or a block reset. A mismatch drain
+that ends with the retry count at 3 ends in HELD, so a pair runs its first try
+and three retries. A mismatch while the golden state is unusable also ends in
+HELD. The comparator is off during DRAIN and RESTORE, and a second fault in
+that window does not start a second rollback.
 
 The restore of the reset state that follows every block and pair reset counts
 no retry. ``rollback_started`` pulses in the first cycle of RESTORE after a
@@ -1357,15 +1388,16 @@ bits [4:0] zero.
 
 Each pair has a record queue of four entries, and a storm in one pair cannot
 push out another pair's records. The events of a pair raised in one cycle are
-pushed in source order as space allows. A pop requested by ``RECORD_POP`` in
-the same cycle frees its entry first. Each event that finds the queue full
+pushed in source order as space allows. A pop that acts in the same cycle
+(section 11) frees its entry first. Each event that finds the queue full
 increments the pair's lost count, which saturates at 255.
 
 Each event also increments its pair's 16-bit saturating counter of its type,
 whether its record was kept or lost. An event of type ``EVT_NONE`` is ignored.
 It makes no record, is not counted and is not lost, so the counter of
 ``EVT_NONE`` stays zero. ``PAIR_CTRL.CLR_COUNTERS`` clears the pair's counters
-and lost count, and the events of the same cycle are counted after the clear.
+and lost count, and the events of the cycle in which the clear acts are
+counted after it.
 Records stay queued until popped. Neither a pair reset nor a clear of the
 counters removes a record.
 
@@ -1378,7 +1410,7 @@ empty.
 ----------------
 
 ``irq_error_o[p]`` is high while pair p's record queue is not empty. It
-changes in the same cycle as the count in ``RECORD_STATUS``, with no lag.
+changes in the same cycle as the count in ``RECORD_STATUS``.
 ``irq_fatal_o[p]`` is high while pair p is FENCED or HELD or its golden state
 is unusable. It follows ``PAIR_STATUS`` one cycle later, so it rises in the
 second cycle of FENCED. The irq_fatal bit of ``PAIR_STATUS`` has the same
@@ -1390,10 +1422,12 @@ delay.
 The registers sit on APB4 with zero wait states. PREADY is high in each
 access phase outside reset and low while the block is in reset. PPROT is
 accepted and ignored, and so is PSTRB on a read. Reserved bits read zero, and
-writes to them are ignored. A write takes effect in the cycle after its access
-phase. This also holds for the commands ``PAIR_CTRL.RESET``,
-``PAIR_CTRL.CLR_COUNTERS`` and ``RECORD_POP``, so the next access already sees
-their result.
+writes to them are ignored. A read returns the register values of its
+access-phase cycle. A write changes its register in the cycle after its access
+phase a. The commands ``PAIR_CTRL.RESET``, ``PAIR_CTRL.CLR_COUNTERS`` and
+``RECORD_POP`` act in a+1 like an event of that cycle, so their result shows
+in the registers and on ``irq_error_o`` from a+2, the earliest access phase of
+the next access.
 
 An access ends with PSLVERR, and a write then changes nothing, in these cases:
 
@@ -1587,8 +1621,8 @@ forced scrubber read and fill row write           the scrubber wins, the row wri
 fill or invalidation after a scrubber read        that way is skipped by the scrubber *(scrubber build)*
 commit and scrubber write-back, one golden word   the commit wins, the write-back is cancelled *(full build)*
 two or more events of one pair in one cycle       pushed in source order as space allows
-APB pop and an event of one pair in one cycle     the pop first, then the push
-``CLR_COUNTERS`` and an event in one cycle        the clear first, then the event is counted
+a pop acting with an event of its pair            the pop first, then the push
+``CLR_COUNTERS`` acting with an event             the clear first, then the event is counted
 mismatch latch and a fill or device load request  the request is withdrawn in the latch cycle, no read is granted
 mismatch and overdraw in one cycle                the pair ends in FENCED, ``EVT_MISMATCH`` in the next cycle and
                                                   ``EVT_TOKEN_FENCE`` one cycle later
@@ -1642,9 +1676,8 @@ mismatch to restart                    within 120 cycles           main output t
 victim throughput in the pair 0        at least 90% of quiet       instructions retired per cycle by pairs 1   ``top_target_storm``
 error storm                                                        to 3 over a fixed window, against the same
                                                                    run with pair 0's fills answered OKAY
-victim fill latency in the storm       every fill within 48        first cycle of the pair's read request      ``top_target_storm``,
-                                       cycles                      (``pair_arb_rd_req``) to the cycle after    ``top_r6_storm``
-                                                                   its last R beat
+victim fill latency in the storm       every fill within 48        request cycle of the fill (section 4.2)     ``top_target_storm``,
+                                       cycles                      to the cycle after its last R beat          ``top_r6_storm``
 grant bound                            four fills                  grants to others while a pair waits         ``arbiter_r7``,
                                                                    (section 7.1), at most three                ``arbiter_random``,
                                                                                                                ``arbiter_healthy_after_clear``,
@@ -1664,10 +1697,11 @@ The target applies also under the random backpressure of the program tests,
 where ``top_target_restart_120_busy`` measures it.
 
 In the storm, every fill read of pair 0 is answered with SLVERR on its first
-beat, and pairs 1 to 3 run a loop larger than the cache. The test plan gives
-the status of each test. Note that a fill's line can hit only from the second
-cycle after its last R beat (section 4.2), one cycle later than the end point
-of the fill latency above.
+beat, and pairs 1 to 3 run a loop larger than the cache. The tests take the
+request cycle from the pair's read request to the fill arbiter
+(``pair_arb_rd_req``). The test plan gives the status of each test. Note that a
+fill's line can hit only from the second cycle after its last R beat (section
+4.2), one cycle later than the end point of the fill latency above.
 
 15  Protocol Models
 ===================

@@ -186,11 +186,12 @@ Record queue timing                        The fault unit's record queue of one 
                                            one main merge earlier, and none in the latest run. A change
                                            that wrote every free entry in every cycle gave between -26.2
                                            and 65.5 ps on this group in four runs and was taken back.
-APB read word                              PRDATA, PSLVERR and the gate of PRDATA come from the word and
-                                           the read flag taken in the setup phase. An access phase that
-                                           does not follow a setup phase with the same PADDR and PWRITE,
-                                           which APB4 forbids and the register checker asserts, reads the
-                                           word of the last setup phase.
+APB read word                              The setup phase chooses the register, and PRDATA, PSLVERR and
+                                           the gate of PRDATA follow that choice and the read flag taken
+                                           in the same phase. An access phase that does not follow a setup
+                                           phase with the same PADDR and PWRITE, which APB4 forbids and the
+                                           register checker asserts, reads the register chosen by the last
+                                           setup phase.
 Scope of the replay proof                  ``replay.sby`` proves the rule on the store buffer alone, with
                                            the pair states and the core rules assumed at its inputs. A
                                            restarted load with another address or size counts as a new
