@@ -204,6 +204,12 @@ Pair unit tests and the rollback paths     The pair unit testbenches build ``mln
                                            terms that pass every pair unit test. They were not run
                                            against the top-level tests, and no row of the mutant table
                                            holds these lines.
+Device region moved under traffic          ``top_s2_device_prefetch`` writes the device region registers
+                                           while its pair and the other pairs are in RUN, which section 4.6
+                                           of the specification does not allow software to do. It passes
+                                           because no store waits for AW at that time. The test was not
+                                           changed to reset the pairs first, so it exercises a case outside
+                                           the specified use.
 Burst of pair 3 after reset                The arbiter leaves pair 3 at the turn with its burst used up
                                            after a reset, so that the order starts at pair 0. When pair 3
                                            gets the first grant after a reset, that grant does not start a
