@@ -142,9 +142,9 @@ module mln_pair_checker
 
   // A store and its final record go together
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    main_in.rst_n && main_out.data_req.valid && !main_in.data_ready
-        |-> !(main_out.retire.valid && main_out.retire.last))
-  else $error("final retire record while the data request waits");
+    main_in.rst_n && main_out.data_req.valid && !main_out.data_req.load && !main_in.data_ready
+        |-> !main_out.retire.valid)
+  else $error("retire record while a store waits");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     main_in.rst_n && data_accept && !main_out.data_req.load
