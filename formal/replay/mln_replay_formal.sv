@@ -111,10 +111,12 @@ module mln_replay_formal
       run_q     <= ctrl_sb_run_i;
       restore_q <= ctrl_sb_restore_i;
 
-      if (!ctrl_sb_run_i || sb_core_load_rsp.valid) begin
+      if (!ctrl_sb_run_i) begin
         load_open_q <= 1'b0;
       end else if (load_request) begin
         load_open_q <= 1'b1;
+      end else if (sb_core_load_rsp.valid) begin
+        load_open_q <= 1'b0;
       end
 
       if (load_issue) begin
@@ -148,8 +150,9 @@ module mln_replay_formal
       assume (!sb_ctrl_busy);
     end
 
+    // The next request can be taken in the cycle of the load response
     if (core_sb_req_i.valid) begin
-      assume (sb_core_ready && ctrl_sb_run_i && !load_open_q);
+      assume (sb_core_ready && ctrl_sb_run_i && (!load_open_q || sb_core_load_rsp.valid));
     end
     if (cmp_sb_verify_i || cmp_sb_retire_i.valid) begin
       assume (ctrl_sb_run_i);
@@ -269,7 +272,8 @@ module mln_replay_formal
 
   // Reached traces, so the rule is not met only by a load that never comes
   // back: the slot answers after a rollback, after a second rollback, its
-  // load commits, and a restarted load diverges
+  // load commits, and a restarted load diverges. The last cover takes a
+  // request in the cycle of a load response.
   logic [1:0] restores_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,6 +292,7 @@ module mln_replay_formal
       cover (held_q && (restores_q == 2'd2) && sb_core_load_rsp.valid);
       cover (held_q && rolled_back_q && own_commit);
       cover (held_q && diverged && load_issue);
+      cover (core_sb_req_i.valid && sb_core_load_rsp.valid);
     end
   end
 

@@ -1,7 +1,8 @@
 # Run from the repository root; the work folder goes where -d points.
 # Every cover of the replay harness must be reached within 24 cycles: the
 # slot answers after one and after two rollbacks, the load's instruction
-# commits, and a restarted load that differs is read.
+# commits, a restarted load that differs is read, and a request is taken in
+# the cycle of a load response.
 
 [options]
 mode cover
