@@ -125,14 +125,14 @@ if {[lsearch -exact $layout_units $design_name] < 0} {
                                                        mln_scrubber     ctrl_scrub_pause_i
                                                        mln_lockstep_cmp ctrl_cmp_clear_i
                                                        top              dcls_core_o}
-    mln_pair_ctrl     ctrl_regs_status_o        0.21  {mln_fault_unit   pair_regs_status_i}
-    mln_pair_ctrl     ctrl_run_o                0.15  {mln_fill_arbiter pair_arb_run_i
-                                                       mln_lockstep_cmp ctrl_cmp_run_i
+    mln_pair_ctrl     ctrl_read_run_o           0.15  {mln_fill_arbiter pair_arb_run_i
                                                        mln_store_buffer ctrl_sb_run_i
+                                                       mln_fill_arbiter pair_arb_rd_req_i}
+    mln_pair_ctrl     ctrl_regs_status_o        0.21  {mln_fault_unit   pair_regs_status_i}
+    mln_pair_ctrl     ctrl_run_o                0.15  {mln_lockstep_cmp ctrl_cmp_run_i
                                                        mln_icache       ctrl_icache_run_i
                                                        mln_icache       core_icache_req_i
                                                        top              dcls_core_o
-                                                       mln_fill_arbiter pair_arb_rd_req_i
                                                        mln_store_buffer core_sb_req_i
                                                        mln_lockstep_cmp pair_cmp_fetch_accept_i
                                                        mln_lockstep_cmp pair_cmp_data_accept_i}
