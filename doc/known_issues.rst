@@ -210,6 +210,13 @@ Device region moved under traffic          ``top_s2_device_prefetch`` writes the
                                            because no store waits for AW at that time. The test was not
                                            changed to reset the pairs first, so it exercises a case outside
                                            the specified use.
+Core rules in the pair checker             The pair checker asserts rule 1 of section 3.3, the part of
+                                           rule 3 that keeps records and data requests back while a device
+                                           load is unanswered, and rule 4, on the main core's port. It does
+                                           not assert that a device load comes only after every older
+                                           instruction has retired, nor rule 7 on ``irq_defer``, and it
+                                           accepts the load's own record in the cycle of its response. The
+                                           testbench core models keep these rules by construction.
 Burst of pair 3 after reset                The arbiter leaves pair 3 at the turn with its burst used up
                                            after a reset, so that the order starts at pair 0. When pair 3
                                            gets the first grant after a reset, that grant does not start a
