@@ -160,6 +160,19 @@ Test                                Checks                                      
                                     behind held write responses, eight taken and the ninth
                                     waiting with its record held back, a shadow fault on the
                                     waiting store, the eight written once in the first run
+``pair_load_beside_record``         a device load presented beside the final record of the     exists
+                                    instruction before it while eight verified stores fill
+                                    the buffer behind held write responses (rule 3 of section
+                                    3.3 of the specification). The load waits unchanged with
+                                    no record beside it, is accepted only after a write
+                                    response frees an entry and is read once after the
+                                    eighth. Its response reaches each core once, the shadow
+                                    core two cycles after the main, and the trace and writes
+                                    equal the program
+``pair_random_beside``              ``pair_random`` with device loads beside the final record  exists
+                                    of the instruction before them, 3 % loads and write
+                                    responses up to 600 cycles late, so that some of these
+                                    loads wait for a full buffer
 ``arbiter_random``                  random requests, weights and takes against a model, from   exists
                                     a random initial state
 ``arbiter_r7``                      weights 4, 1, 1, 1 with three pairs starting together      exists

@@ -56,6 +56,21 @@ module mln_pair_core_model
     return result;
   endfunction
 
+  function automatic mln_data_req_t make_load(input mln_instr_t instr);
+    mln_data_req_t result;
+    result       = '0;
+    result.valid = 1'b1;
+    result.load  = 1'b1;
+    result.size  = instr.size;
+    result.addr  = instr.addr;
+    return result;
+  endfunction
+
+  function automatic bit load_follows(input int unsigned position);
+    return load_beside_record && (position + 1 < instructions.size())
+        && (instructions[position+1].kind == INSTR_LOAD) && (instructions[position+1].delay == 0);
+  endfunction
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
@@ -74,6 +89,9 @@ module mln_pair_core_model
             unique case (instr.kind)
               INSTR_ALU: begin
                 core_o.retire = make_record(instr, record, instr.value[record]);
+                if (core_o.retire.last && load_follows(index)) begin
+                  core_o.data_req = make_load(instructions[index+1]);
+                end
               end
               INSTR_STORE: begin
                 core_o.data_req.valid = 1'b1;
@@ -85,15 +103,13 @@ module mln_pair_core_model
                 core_o.retire.valid   = core_i.data_ready;
               end
               default: begin
-                core_o.data_req.valid = 1'b1;
-                core_o.data_req.load  = 1'b1;
-                core_o.data_req.size  = instr.size;
-                core_o.data_req.addr  = instr.addr;
+                core_o.data_req = make_load(instr);
               end
             endcase
           end
           STEP_LOAD_RETIRE: begin
             core_o.retire = make_record(instr, 0, load_value);
+            if (load_follows(index)) core_o.data_req = make_load(instructions[index+1]);
           end
           default: ;
         endcase
@@ -127,8 +143,12 @@ module mln_pair_core_model
         STEP_ISSUE: begin
           unique case (instructions[index].kind)
             INSTR_ALU: begin
-              if (record + 1 == instructions[index].records) next_instruction();
-              else record <= record + 1;
+              if (record + 1 == instructions[index].records) begin
+                next_instruction();
+                if (load_follows(index) && core_i.data_ready) step <= STEP_LOAD_WAIT;
+              end else begin
+                record <= record + 1;
+              end
             end
             INSTR_STORE: begin
               if (core_i.data_ready) next_instruction();
@@ -146,6 +166,7 @@ module mln_pair_core_model
         end
         STEP_LOAD_RETIRE: begin
           next_instruction();
+          if (load_follows(index) && core_i.data_ready) step <= STEP_LOAD_WAIT;
         end
         default: ;
       endcase

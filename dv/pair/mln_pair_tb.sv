@@ -182,6 +182,8 @@ module mln_pair_tb;
   int unsigned     device_reads;
   int unsigned     device_reads_in_pass         [MAX_PASSES];
   longint unsigned first_write_response = NEVER;
+  int unsigned     write_responses_allowed = 32'hFFFF_FFFF;
+  int unsigned     write_responses_sent;
 
   function automatic void schedule_read(input int unsigned source, input mln_rd_req_t request);
     timed_beat_t entry;
@@ -222,7 +224,9 @@ module mln_pair_tb;
     end
 
     wr_rsp = '0;
-    if ((write_responses.size() != 0) && (write_responses[0].due <= cycle)) begin
+    if ((write_responses.size() != 0) && (write_responses[0].due <= cycle)
+        && (write_responses_sent < write_responses_allowed)) begin
+      write_responses_sent++;
       response     = write_responses.pop_front();
       wr_rsp.valid = 1'b1;
       if (first_write_response == NEVER) first_write_response = cycle;
@@ -273,6 +277,24 @@ module mln_pair_tb;
   mln_size_e                     pending_load_size;
   int unsigned                   errors;
 
+  // Device loads and the records beside them
+  int unsigned                   beside_loads;
+  int unsigned                   beside_waits;
+  int unsigned                   shadow_beside_waits;
+  longint unsigned               beside_first;
+  longint unsigned               shadow_beside_first;
+  bit                            load_held;
+  mln_data_req_t                 held_load;
+  int unsigned                   load_accepts;
+  longint unsigned               load_accept_cycle;
+  int unsigned                   main_load_responses;
+  int unsigned                   shadow_load_responses;
+  longint unsigned               main_load_response_cycle;
+  longint unsigned               shadow_load_response_cycle;
+  logic             [ADDR_W-1:0] device_read_addr;
+  int unsigned                   stores_ahead_of_load;
+  bit                            early_load_request;
+
   task automatic fail(input string message);
     errors++;
     if (errors < 20) $error("cycle %0d: %s", cycle, message);
@@ -306,10 +328,30 @@ module mln_pair_tb;
       // Stimulus the main core presented
       if (pair_core[ROLE_MAIN].rst_n) begin
         if (main_out.retire.valid) seen_records.push_back('{cycle, pass, main_out.retire});
+
+        // Device load beside a final record
+        if (main_out.retire.valid && main_out.data_req.valid && main_out.data_req.load) begin
+          beside_loads++;
+          if (!pair_core[ROLE_MAIN].data_ready) begin
+            beside_waits++;
+            if (beside_first == NEVER) beside_first = cycle;
+          end
+        end
+
+        // Waiting load held unchanged, alone on the port
+        if (load_held && ((main_out.data_req !== held_load) || main_out.retire.valid)) begin
+          fail("waiting device load changed or presented beside a record");
+        end
+        load_held = main_out.data_req.valid && main_out.data_req.load
+                  && !pair_core[ROLE_MAIN].data_ready;
+        held_load = main_out.data_req;
+
         if (main_out.data_req.valid && pair_core[ROLE_MAIN].data_ready) begin
           if (main_out.data_req.load) begin
             pending_load_addr = main_out.data_req.addr;
             pending_load_size = main_out.data_req.size;
+            load_accepts++;
+            load_accept_cycle = cycle;
           end else begin
             mln_wr_req_t store;
             store.valid = 1'b1;
@@ -323,11 +365,28 @@ module mln_pair_tb;
         end
         if (pair_core[ROLE_MAIN].load_rsp.valid) begin
           logic [XLEN-1:0] load_expected;
+          main_load_responses++;
+          main_load_response_cycle = cycle;
           load_expected = expected_load(pending_load_addr, pending_load_size);
           if (pair_core[ROLE_MAIN].load_rsp.data !== load_expected) begin
             fail($sformatf(
                  "load data %h for %h", pair_core[ROLE_MAIN].load_rsp.data, pending_load_addr));
           end
+        end
+      end else begin
+        load_held = 1'b0;
+      end
+
+      // Same load on the shadow side
+      if (pair_core[ROLE_SHADOW].rst_n) begin
+        if (shadow_out.retire.valid && shadow_out.data_req.valid && shadow_out.data_req.load
+            && !pair_core[ROLE_SHADOW].data_ready) begin
+          shadow_beside_waits++;
+          if (shadow_beside_first == NEVER) shadow_beside_first = cycle;
+        end
+        if (pair_core[ROLE_SHADOW].load_rsp.valid) begin
+          shadow_load_responses++;
+          shadow_load_response_cycle = cycle;
         end
       end
 
@@ -363,8 +422,14 @@ module mln_pair_tb;
           if (source == RD_KIND_DEV) begin
             device_reads++;
             device_reads_in_pass[pass]++;
+            device_read_addr = rd_req[source].addr;
           end
         end
+      end
+      if (rd_req[RD_KIND_DEV].valid && (write_responses_sent < stores_ahead_of_load)
+          && !early_load_request) begin
+        fail("device load requested before every older store was answered");
+        early_load_request = 1'b1;
       end
       if (events[EVT_SRC_CTRL].valid) begin
         if (events[EVT_SRC_CTRL].kind == EVT_MISMATCH) begin
@@ -448,6 +513,55 @@ module mln_pair_tb;
     end
     $display("trace %0d records, %0d stores, %0d device reads, %0d passes", actual_trace.size(),
              actual_writes.size(), device_reads, pass + 1);
+  endtask
+
+  // Trace and stores of a run without faults, from the program itself
+  task automatic check_program();
+    int unsigned position;
+    int unsigned store_position;
+    position       = 0;
+    store_position = 0;
+    foreach (instructions[index]) begin
+      mln_instr_t instr;
+      instr = instructions[index];
+      for (int unsigned number = 0; number < instr.records; number++) begin
+        logic [XLEN-1:0] value;
+        bit              last;
+        last  = number == instr.records - 1;
+        value = (instr.kind == INSTR_LOAD) ? expected_load(instr.addr, instr.size)
+                                           : instr.value[number];
+        if (position >= actual_trace.size()) begin
+          fail($sformatf("trace ends before record %0d of instruction %0d", number, index));
+          return;
+        end
+        if ((actual_trace[position].pc !== instr.pc) || (actual_trace[position].last !== last)
+            || (actual_trace[position].next_pc !== (last ? instr.pc + 4 : '0))
+            || (last && (actual_trace[position].rd_value !== value))) begin
+          fail($sformatf("trace record %0d: pc %h value %h, expected pc %h value %h", position,
+                         actual_trace[position].pc, actual_trace[position].rd_value, instr.pc,
+                         value));
+        end
+        position++;
+      end
+      if (instr.kind == INSTR_STORE) begin
+        if (store_position >= actual_writes.size()) begin
+          fail($sformatf("store of instruction %0d not written", index));
+        end else if ((actual_writes[store_position].addr !== instr.addr)
+                     || (actual_writes[store_position].size !== instr.size)
+                     || (actual_writes[store_position].data !== instr.wdata)) begin
+          fail($sformatf("write %0d at %h, expected the store of instruction %0d at %h",
+                         store_position, actual_writes[store_position].addr, index, instr.addr));
+        end
+        store_position++;
+      end
+    end
+    if (actual_trace.size() != position) begin
+      fail($sformatf("%0d trace records, the program has %0d", actual_trace.size(), position));
+    end
+    if (actual_writes.size() != store_position) begin
+      fail($sformatf("%0d writes, the program has %0d stores", actual_writes.size(),
+                     store_position));
+    end
   endtask
 
   // ==========================================================================
@@ -544,6 +658,9 @@ module mln_pair_tb;
   int unsigned first_records_seen;
   int unsigned full_wait;
   int unsigned stores_taken;
+  int unsigned load_index;
+  int unsigned load_percent;
+  int unsigned waited;
 
   initial begin
     errors               = 0;
@@ -564,6 +681,25 @@ module mln_pair_tb;
     grant_percent        = 70;
     fault_kind           = FAULT_NONE;
     fetch_enabled        = 1'b1;
+
+    beside_loads               = 0;
+    beside_waits               = 0;
+    shadow_beside_waits        = 0;
+    beside_first               = NEVER;
+    shadow_beside_first        = NEVER;
+    load_held                  = 1'b0;
+    load_accepts               = 0;
+    load_accept_cycle          = NEVER;
+    main_load_responses        = 0;
+    shadow_load_responses      = 0;
+    main_load_response_cycle   = NEVER;
+    shadow_load_response_cycle = NEVER;
+    device_read_addr           = '0;
+    stores_ahead_of_load       = 0;
+    early_load_request         = 1'b0;
+    write_responses_sent       = 0;
+    load_beside_record         = $test$plusargs("LOAD_BESIDE_RECORD");
+
     foreach (cutoff[index]) cutoff[index] = NEVER;
     foreach (device_reads_in_pass[index]) device_reads_in_pass[index] = 0;
 
@@ -582,10 +718,13 @@ module mln_pair_tb;
     wr_ready           = 1'b0;
     wr_rsp             = '0;
 
+    load_percent = 10;
+    void'($value$plusargs("LOAD_PERCENT=%d", load_percent));
+    void'($value$plusargs("WRITE_LATENCY_MAX=%d", write_latency_max));
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
 
     unique case (test_name)
-      "random": random_program(300, 10);
+      "random": random_program(300, load_percent);
       "r1", "timing", "r4": begin
         fetch_enabled = test_name != "timing";
         for (int unsigned index = 0; index < 12; index++) begin
@@ -617,6 +756,21 @@ module mln_pair_tb;
           instructions.push_back(make_instr(INSTR_STORE, 1, 0));
         end
         for (int unsigned index = 0; index < 8; index++) begin
+          instructions.push_back(make_instr(INSTR_ALU, 1, 0));
+        end
+      end
+      "load_beside_record": begin
+        load_beside_record = 1'b1;
+        for (int unsigned index = 0; index < 4; index++) begin
+          instructions.push_back(make_instr(INSTR_ALU, 1, 0));
+        end
+        for (int unsigned index = 0; index < SB_DEPTH; index++) begin
+          instructions.push_back(make_instr(INSTR_STORE, 1, 0));
+        end
+        instructions.push_back(make_instr(INSTR_ALU, 2, 0));
+        load_index = instructions.size();
+        instructions.push_back(make_instr(INSTR_LOAD, 1, 0));
+        for (int unsigned index = 0; index < 4; index++) begin
           instructions.push_back(make_instr(INSTR_ALU, 1, 0));
         end
       end
@@ -833,9 +987,65 @@ module mln_pair_tb;
         wait_program_done(50000);
         $display("fenced at cycle %0d", fenced_at);
       end
+
+      // ----------------------------------------------------------------------
+      "load_beside_record": begin
+        // Eight stores fill the buffer behind held write responses, and the
+        // load waits beside the final record of the instruction before it.
+        write_ready_percent     = 100;
+        write_responses_allowed = 0;
+        stores_ahead_of_load    = SB_DEPTH;
+        waited                  = 0;
+        while ((beside_waits == 0) && (waited < 2000)) begin
+          wait_cycles(1);
+          waited++;
+        end
+        if (beside_waits == 0) fail("device load never waited beside a final record");
+        wait_cycles(40);
+        if (actual_writes.size() != SB_DEPTH) begin
+          fail($sformatf("%0d stores written while the load waited, expected %0d",
+                         actual_writes.size(), SB_DEPTH));
+        end
+        if (load_accepts != 0) fail("device load accepted while the store buffer was full");
+        if ((beside_waits != 0) && ((shadow_beside_waits != beside_waits)
+            || (shadow_beside_first != beside_first + 64'(SKEW_CYCLES)))) begin
+          fail($sformatf("shadow load waited beside its record in cycle %0d, main in %0d",
+                         shadow_beside_first, beside_first));
+        end
+
+        // One write response frees one entry, and the load must take it
+        write_responses_allowed = 1;
+        wait_cycles(40);
+        if (load_accepts != 1) fail("device load not accepted after an entry was freed");
+        else if (load_accept_cycle < first_write_response)
+          fail("device load accepted before an entry was freed");
+        if (device_reads != 0) fail("device load read before the older stores were answered");
+
+        write_responses_allowed = 32'hFFFF_FFFF;
+        wait_program_done(5000);
+        if (device_reads != 1) fail($sformatf("%0d device reads, expected 1", device_reads));
+        else if (device_read_addr !== instructions[load_index].addr)
+          fail($sformatf("device read at %h, expected %h", device_read_addr,
+                         instructions[load_index].addr));
+        if (main_load_responses != 1)
+          fail($sformatf("%0d load responses to the main core", main_load_responses));
+        if ((shadow_load_responses != 1)
+            || (shadow_load_response_cycle != main_load_response_cycle + 64'(SKEW_CYCLES))) begin
+          fail($sformatf("%0d load responses to the shadow core, the last in cycle %0d",
+                         shadow_load_responses, shadow_load_response_cycle));
+        end
+        if ((mismatch_events != 0) || (pass != 0))
+          fail($sformatf("%0d mismatch events in %0d passes", mismatch_events, pass + 1));
+        check_program();
+        $display("load beside the record in cycle %0d, accepted in %0d, first write response %0d",
+                 beside_first, load_accept_cycle, first_write_response);
+      end
       default: ;
     endcase
 
+    if (load_beside_record)
+      $display("%0d device loads beside a final record, %0d of them waiting", beside_loads,
+               beside_waits);
     check_streams();
     if (main_index < instructions.size()) fail("last pass did not finish the instructions");
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -34,6 +34,9 @@ package mln_pair_tb_pkg;
   mln_instr_t instructions[$];
   bit fetch_enabled;
 
+  // A device load may go out beside the final record of the instruction before it
+  bit load_beside_record;
+
   // ==========================================================================
   // Observed traffic
   // ==========================================================================
