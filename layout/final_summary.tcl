@@ -22,17 +22,16 @@ proc summary_line {text} {
 file delete -force $::summary_file
 summary_line "design $::env(DESIGN_NAME)"
 
-# Setup at the slow corner, hold at the fast one
-summary_section "Setup WC"
-report_checks -path_delay max -corner WC -format slack_only >> $::summary_file
-summary_section "Setup WC failing endpoints"
-report_checks -path_delay max -corner WC -format end -slack_max 0 \
-  -group_path_count 1000000 -endpoint_path_count 1 >> $::summary_file
-summary_section "Hold BC"
-report_checks -path_delay min -corner BC -format slack_only >> $::summary_file
-summary_section "Hold BC failing endpoints"
-report_checks -path_delay min -corner BC -format end -slack_max 0 \
-  -group_path_count 1000000 -endpoint_path_count 1 >> $::summary_file
+# Setup and hold at both corners
+foreach corner {WC BC} {
+  foreach {check delay} {Setup max Hold min} {
+    summary_section "$check $corner"
+    report_checks -path_delay $delay -corner $corner -format slack_only >> $::summary_file
+    summary_section "$check $corner failing endpoints"
+    report_checks -path_delay $delay -corner $corner -format end -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1 >> $::summary_file
+  }
+}
 
 # Nets with two or more pins and no wire
 summary_section "Routing"

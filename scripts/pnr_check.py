@@ -8,14 +8,18 @@ import re
 import sys
 from pathlib import Path
 
-SECTIONS = [
-    "Setup WC",
-    "Setup WC failing endpoints",
-    "Hold BC",
-    "Hold BC failing endpoints",
-    "Routing",
-    "End",
+CHECKS = [
+    ("setup", "WC"),
+    ("hold", "WC"),
+    ("setup", "BC"),
+    ("hold", "BC"),
 ]
+
+SECTIONS = [
+    title
+    for check, corner in CHECKS
+    for title in (f"{check.title()} {corner}", f"{check.title()} {corner} failing endpoints")
+] + ["Routing", "End"]
 
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 RULE = re.compile(r"^(#\s*=+|-+)$")
@@ -87,7 +91,7 @@ def parse_endpoints(lines, title):
         match = ENDPOINT_LINE.match(line)
         if not match:
             raise RunError(f"unparsed line in {title}: {line}")
-        slacks.append(float(match.group(5)))
+        slacks.append((match.group(1), float(match.group(5))))
     return slacks
 
 
@@ -154,14 +158,18 @@ def check_run(build, unit):
         raise RunError(f"summary {summary} is not of {unit}")
 
     warnings = []
-    setup = parse_groups(useful_lines(sections["Setup WC"], warnings), "Setup WC")
-    setup_ends = parse_endpoints(
-        useful_lines(sections["Setup WC failing endpoints"], warnings), "Setup WC endpoints"
-    )
-    hold = parse_groups(useful_lines(sections["Hold BC"], warnings), "Hold BC")
-    hold_ends = parse_endpoints(
-        useful_lines(sections["Hold BC failing endpoints"], warnings), "Hold BC endpoints"
-    )
+    timing = {}
+    for check, corner in CHECKS:
+        title = f"{check.title()} {corner}"
+        groups = parse_groups(useful_lines(sections[title], warnings), title)
+        ends = parse_endpoints(
+            useful_lines(sections[f"{title} failing endpoints"], warnings), f"{title} endpoints"
+        )
+        failing = sorted((slack, name) for name, slack in ends if slack < 0)
+        wns = min(groups.values())
+        if wns < 0 and not failing:
+            raise RunError(f"{title} slack is {wns} ps but no failing endpoint is listed")
+        timing[check, corner] = (wns, failing)
     unrouted, names = parse_routing(useful_lines(sections["Routing"], warnings))
 
     route_json = logs / "5_2_route.json"
@@ -181,10 +189,8 @@ def check_run(build, unit):
         "macros": int(metric(final, "finish__design__instance__count__macros", final_json)),
         "area": float(metric(final, "finish__design__instance__area", final_json)),
         "utilisation": float(metric(final, "finish__design__instance__utilization", final_json)),
-        "setup_wns": min(setup.values()),
-        "setup_tns": sum(slack for slack in setup_ends if slack < 0),
-        "hold_wns": min(hold.values()),
-        "hold_tns": sum(slack for slack in hold_ends if slack < 0),
+        "wns": {key: wns for key, (wns, _) in timing.items()},
+        "tns": {key: sum(slack for slack, _ in failing) for key, (_, failing) in timing.items()},
         "drc": drc,
         "unrouted": unrouted,
         "minutes": seconds / 60.0,
@@ -192,10 +198,12 @@ def check_run(build, unit):
     }
 
     faults = []
-    if figures["setup_wns"] < 0:
-        faults.append(f"setup slack {figures['setup_wns']:.1f} ps at WC")
-    if figures["hold_wns"] < 0:
-        faults.append(f"hold slack {figures['hold_wns']:.1f} ps at BC")
+    for (check, corner), (wns, failing) in timing.items():
+        if wns < 0:
+            faults.append(
+                f"{check} slack {wns:.1f} ps at {corner}, {len(failing)} failing endpoints, "
+                f"worst {failing[0][1]}"
+            )
     if drc:
         faults.append(f"{drc} DRC violations")
     if unrouted:
@@ -215,8 +223,9 @@ def main():
     build = Path(sys.argv[1])
     failed = False
     print(
-        f"{'unit':18} {'cells':>7} {'mac':>4} {'area um2':>10} {'util':>5} {'WNS WC':>8} "
-        f"{'TNS WC':>10} {'hold BC':>8} {'DRC':>4} {'open':>4} {'min':>5}  commit"
+        f"{'unit':18} {'cells':>7} {'mac':>4} {'area um2':>10} {'util':>5} {'setup WC':>8} "
+        f"{'TNS WC':>9} {'hold WC':>8} {'setup BC':>8} {'hold BC':>8} {'DRC':>4} {'open':>4} "
+        f"{'min':>5}  commit"
     )
     for unit in sys.argv[2:]:
         try:
@@ -225,11 +234,13 @@ def main():
             print(f"FAIL {unit}: {error}")
             failed = True
             continue
+        wns = figures["wns"]
         print(
             f"{unit:18} {figures['cells']:7d} {figures['macros']:4d} {figures['area']:10.1f} "
-            f"{figures['utilisation']:5.2f} {figures['setup_wns']:8.1f} {figures['setup_tns']:10.1f} "
-            f"{figures['hold_wns']:8.1f} {figures['drc']:4d} {figures['unrouted']:4d} "
-            f"{figures['minutes']:5.1f}  {figures['commit']}"
+            f"{figures['utilisation']:5.2f} {wns['setup', 'WC']:8.1f} "
+            f"{figures['tns']['setup', 'WC']:9.1f} {wns['hold', 'WC']:8.1f} "
+            f"{wns['setup', 'BC']:8.1f} {wns['hold', 'BC']:8.1f} {figures['drc']:4d} "
+            f"{figures['unrouted']:4d} {figures['minutes']:5.1f}  {figures['commit']}"
         )
         for warning in sorted(set(warnings)):
             print(f"  note {warning}")
