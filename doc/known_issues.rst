@@ -186,11 +186,12 @@ Record queue timing                        The fault unit's record queue of one 
                                            one main merge earlier, and none in the latest run. A change
                                            that wrote every free entry in every cycle gave between -26.2
                                            and 65.5 ps on this group in four runs and was taken back.
-APB read word                              PRDATA, PSLVERR and the gate of PRDATA come from the word and
-                                           the read flag taken in the setup phase. An access phase that
-                                           does not follow a setup phase with the same PADDR and PWRITE,
-                                           which APB4 forbids and the register checker asserts, reads the
-                                           word of the last setup phase.
+APB read word                              The setup phase chooses the register, and PRDATA, PSLVERR and
+                                           the gate of PRDATA follow that choice and the read flag taken
+                                           in the same phase. An access phase that does not follow a setup
+                                           phase with the same PADDR and PWRITE, which APB4 forbids and the
+                                           register checker asserts, reads the register chosen by the last
+                                           setup phase.
 Scope of the replay proof                  ``replay.sby`` proves the rule on the store buffer alone, with
                                            the pair states and the core rules assumed at its inputs. A
                                            restarted load with another address or size counts as a new
@@ -203,6 +204,19 @@ Pair unit tests and the rollback paths     The pair unit testbenches build ``mln
                                            terms that pass every pair unit test. They were not run
                                            against the top-level tests, and no row of the mutant table
                                            holds these lines.
+Device region moved under traffic          ``top_s2_device_prefetch`` writes the device region registers
+                                           while its pair and the other pairs are in RUN, which section 4.6
+                                           of the specification does not allow software to do. It passes
+                                           because no store waits for AW at that time. The test was not
+                                           changed to reset the pairs first, so it exercises a case outside
+                                           the specified use.
+Core rules in the pair checker             The pair checker asserts rule 1 of section 3.3, the part of
+                                           rule 3 that keeps records and data requests back while a device
+                                           load is unanswered, and rule 4, on the main core's port. It does
+                                           not assert that a device load comes only after every older
+                                           instruction has retired, nor rule 7 on ``irq_defer``, and it
+                                           accepts the load's own record in the cycle of its response. The
+                                           testbench core models keep these rules by construction.
 Burst of pair 3 after reset                The arbiter leaves pair 3 at the turn with its burst used up
                                            after a reset, so that the order starts at pair 0. When pair 3
                                            gets the first grant after a reset, that grant does not start a
