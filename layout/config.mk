@@ -14,8 +14,8 @@ export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 # Corners
 # ============================================================================
 
-# Setup at the slow corner, hold at the fast one. The macro libraries have
-# one corner only and are read at both.
+# Setup and hold are timed at both corners. The macro libraries have one
+# corner only and are read at both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
