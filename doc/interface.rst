@@ -1684,7 +1684,9 @@ grant bound                            four fills                  grants to oth
                                                                                                                ``arbiter.sby``
 sweep time *(scrubber build)*          256 x (N + 1) + 81 plus     start to end of a sweep with the fetch      ``top_scrub_sweep_busy``
                                        pipeline depth              port busy, fills in flight and N = 1        (scrubber build)
-clock                                  575 MHz, slow corner        no negative slack after routing             ``make synth``, ``make pnr``
+clock                                  575 MHz, no negative setup  setup slack in synthesis at the slow        ``make synth``, ``make pnr``
+                                       or hold slack at the slow   corner, and setup and hold slack after
+                                       and fast corners            routing at the slow and fast corners
 =====================================  ==========================  ==========================================  ============================
 
 For the restart target, a read of the pair is outstanding from the first

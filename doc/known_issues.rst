@@ -54,14 +54,12 @@ Clock margin of 10% in synthesis         575 MHz      full build +63.5 ps with 5
 of the full, base and scrubber builds                 below 174 ps, +136.4 ps with 28 one
                                                       merge earlier; base +141.7 ps with 9;
                                                       scrubber +154.3 ps with 29
-Layout of ``mln_icache``                 575 MHz      setup slack -7.6 ps at WC on the state    ``make pnr``
-                                                      flops of the two fill slots, from the
-                                                      arbiter grant; -14.0 ps and -22.8 ps
-                                                      in the two runs before
-Layout of ``mln_axi_master``             575 MHz      setup slack -5.3 ps at WC on two bits     ``make pnr``
-                                                      of the AR payload register; +0.8 ps in
-                                                      the run before, with an estimated tree
-                                                      latency
+Layout of ``mln_icache`` with no         575 MHz      setup slack -7.6 ps at WC on the state    ``make pnr``
+negative setup or hold slack at the                   flops of the two fill slots, from the
+slow and fast corners                                 arbiter grant
+Layout of ``mln_axi_master`` with no     575 MHz      setup slack -5.3 ps at WC on two bits     ``make pnr``
+negative setup or hold slack at the                   of the AR payload register
+slow and fast corners
 =======================================  ===========  ========================================  =====================
 
 Every build meets 575 MHz in synthesis, and the rollback build holds the 10%

@@ -739,17 +739,17 @@ Run                            Netlist                  Cells           Run time
 =============================  =======================  ==============  ========  =====================================
 equivalence of the top         full top, synthesized    192,149 and 72  296 s     proved, control rule off, every clock
                                                         macros                    and clear pin traced
-equivalence, routed            ``mln_icache``           31,537          14 s      proved
+equivalence, routed            ``mln_icache``           31,537          12 s      proved
                                                         and 16 macros
 equivalence, routed            ``mln_golden_file``      15,381          7 s       proved
                                                         and 2 macros
-equivalence, routed            ``mln_fault_unit``       20,581          11 s      proved
+equivalence, routed            ``mln_fault_unit``       20,581          9 s       proved
 equivalence, routed            ``mln_store_buffer``     8,889           6 s       proved
 equivalence, routed            ``mln_lockstep_cmp``     8,365           1 s       proved
 equivalence, routed            ``mln_commit_queue``     7,043           4 s       proved
-equivalence, routed            ``mln_axi_master``       4,765           2 s       proved
+equivalence, routed            ``mln_axi_master``       4,765           1 s       proved
 equivalence, routed            ``mln_fill_arbiter``     2,393           2 s       proved
-equivalence, routed            ``mln_pair_ctrl``        697             1 s       proved
+equivalence, routed            ``mln_pair_ctrl``        736             1 s       proved
 equivalence, routed            ``mln_scrubber``         573             1 s       proved
 netlist ``program_all``        full top, synthesized    192,149 and 72  68 s      passed, 42,096 cycles, 42,230 checked
                                                         macros                    for unknown outputs
@@ -761,9 +761,8 @@ netlist without reset          as above                 as above        12 s    
 =============================  =======================  ==============  ========  =====================================
 
 The routed netlists are those of the ten layout runs of this release
-(``make pnr``), proved by ``make equiv`` with four proofs at a time on an
-otherwise idle machine. The proofs do not depend on timing, so they also hold for the runs
-that miss their clock.
+(``make pnr``), proved by ``make equiv`` one at a time. The proofs do not
+depend on timing, so they also hold for the runs that miss their clock.
 The logic of ``mln_pair`` and of the top outside these units (the shadow delay
 lines, the port gating and the reset synchronizer) is in no layout run, and
 only the proof of the synthesized top covers it.

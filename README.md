@@ -91,7 +91,7 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, one model per build |
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis of the full build at the slow corner and 575 MHz, every endpoint below the 10% margin listed and grouped by unit; `make synth-builds` runs the four builds |
-| `make pnr` | layout of every unit at 575 MHz, setup at the slow and hold at the fast corner; too long for `make ci` and not part of it |
+| `make pnr` | layout of every unit at 575 MHz, setup and hold at the slow and fast corners; too long for `make ci` and not part of it |
 | `make pnr-check-test` | the layout report check on made-up runs, which must pass a clean run and fail a negative slack at either corner, a missing section and an unparsed line |
 | `make equiv` | every routed netlist of the layout proved equal to its RTL unit, and `make equiv-top` the synthesized full top |
 | `make gate` | the synthesized full top runs three top-level tests in the simulator from x, with every control output checked for known values after reset |
@@ -122,8 +122,8 @@ that produced it; the targets are the requirements' figures.
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.0% of branches over 263 tests of the four builds in Verilator; all 24 cover points reached | `make coverage` |
 | Mutants | every one caught, at most two waived | 52 rows in the run: 50 killed, 2 equivalent mutants waived with reasons; 7 rows left the run because RTL changes rewrote their lines. Every unit with logic holds two rows or more, except the SECDED encoder and the two tag parity units, which have one line of logic each | `make mutants` |
-| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, at 575 MHz | eight runs pass; the cache misses setup by 7.6 ps and the AXI master by 5.3 ps, both on the read grant path. Every net is routed with no DRC violation and hold passes in all ten. Cells, area and slack of each run are in `layout/README.rst` | `make pnr` |
-| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 1 to 14 s each | `make equiv` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners, at 575 MHz | eight runs pass; the cache misses setup at the slow corner by 7.6 ps and the AXI master by 5.3 ps, both on the read grant path. Every net is routed with no DRC violation, and hold at both corners and setup at the fast corner pass in all ten. Cells, area and slack of each run are in `layout/README.rst` | `make pnr` |
+| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 1 to 12 s each | `make equiv` |
 | Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 192,149 cells, 296 s | `make equiv-top` |
 | Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles | `make gate` |
 
