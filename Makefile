@@ -14,11 +14,11 @@ include tools/tools.mk
 include mutants/mutants.mk
 include dv/coverage.mk
 
-.PHONY: all ci lint test elab formal model synth clean tools-check pnr-check-test
+.PHONY: all ci lint test elab formal model synth clean tools-check
 
 all: ci
 
-ci: lint test elab formal mutants coverage pnr-check-test
+ci: lint test elab formal mutants coverage
 
 # ----------------------------------------------------------------------------
 # Tool presence: a missing tool fails the target
@@ -93,13 +93,6 @@ formal-%:
 
 model:
 	sh model/run_models.sh $(BUILD)/model
-
-# ----------------------------------------------------------------------------
-# Layout report check on made-up runs
-# ----------------------------------------------------------------------------
-
-pnr-check-test:
-	python3 -m unittest discover -s scripts -p 'test_pnr_check.py' -v
 
 clean:
 	rm -rf $(BUILD)

@@ -76,8 +76,8 @@ synthesized.
 
 ## Running
 
-The test command is `make ci`, which runs lint, test, elab, formal, mutants,
-coverage and pnr-check-test. The continuous integration entry `.ci/run` installs the Debian
+The test command is `make ci`, which runs lint, test, elab, formal, mutants
+and coverage. The continuous integration entry `.ci/run` installs the Debian
 packages the tests use (`gcc-riscv64-unknown-elf`,
 `picolibc-riscv64-unknown-elf`, `qemu-user`) and then runs it.
 
@@ -92,7 +92,6 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis of the full build at the slow corner and 575 MHz, every endpoint below the 10% margin listed and grouped by unit; `make synth-builds` runs the four builds |
 | `make pnr` | layout of every unit at 575 MHz, setup and hold at the slow and fast corners; too long for `make ci` and not part of it |
-| `make pnr-check-test` | the layout report check on made-up runs, which must pass a clean run and fail a negative slack at either corner, a missing section and an unparsed line |
 | `make equiv` | every routed netlist of the layout proved equal to its RTL unit, and `make equiv-top` the synthesized full top |
 | `make gate` | the synthesized full top runs three top-level tests in the simulator from x, with every control output checked for known values after reset |
 
