@@ -161,7 +161,7 @@ Hold buffers of the unit runs              Hold repair adds many buffers on regi
                                            outputs. The cache grows from 20,587 cells in synthesis to
                                            36,147 routed, close to the 40,000 cells allowed for one run,
                                            and the AXI master from 1,749 to 5,018.
-Unit layouts with little slack             The pair controller passes setup by 5.6 ps, and the two runs
+Unit layouts with little slack             The pair controller passes setup by 4.9 ps, and the two runs
                                            that miss are within 8 ps (section 3).
 Scope of the netlist test                  Three tests (``program_all``, ``rollback_programs`` and
                                            ``reset_pair``) run on the synthesized netlist, without timing
