@@ -86,6 +86,14 @@ module mln_tb_core
     return retire_part(program_q.records[index], retire_part_index);
   endfunction
 
+  // The next device load may go out beside the final record of any
+  // instruction but a store, once the load has been fetched and answered
+  function automatic bit load_beside_at(int unsigned index);
+    if (retire_part_index + 1 < record_count(program_q.records[index])) return 1'b0;
+    if (index + 1 >= answered || (trap_armed && index + 1 == trap_index)) return 1'b0;
+    return device_load_at(index + 1);
+  endfunction
+
   function automatic mln_data_req_t data_of(int unsigned index);
     return data_req_of(program_q.records[index]);
   endfunction
@@ -204,7 +212,9 @@ module mln_tb_core
     mln_data_req_t  next_data;
     mln_retire_t    next_retire;
     logic           next_on_ready;
+    bit             beside;
 
+    beside        = 1'b0;
     next_fetch    = '0;
     next_data     = '0;
     next_retire   = '0;
@@ -309,8 +319,6 @@ module mln_tb_core
       data_taken = data_req_q.valid && core_i.data_ready === 1'b1;
       retired    = retire_q.valid && (!retire_on_ready_q || core_i.data_ready === 1'b1);
 
-      if (data_taken && data_req_q.load) load_issued = 1'b1;
-
       if (core_i.load_rsp.valid === 1'b1) begin
         if (!load_issued || load_answered) begin
           fail($sformatf("%s: load response without a load", who));
@@ -348,6 +356,10 @@ module mln_tb_core
         if (retire_index == program_q.size()) core_finished[PAIR][ROLE] = 1'b1;
       end
 
+      // Taken after the retire above, as a load presented beside the older
+      // record can be accepted in the cycle that record retires.
+      if (data_taken && data_req_q.load) load_issued = 1'b1;
+
       // ---------------------------------------------------------------------
       // Next outputs
       // ---------------------------------------------------------------------
@@ -362,10 +374,14 @@ module mln_tb_core
         next_fetch.addr  = {program_q.records[fetch_index].pc[ADDR_W-1:3], 3'b000};
       end
 
+      // A waiting store keeps its record. A waiting load may have had the
+      // older record beside it, which retired regardless of data_ready.
       if (data_req_q.valid && !data_taken) begin
-        next_data     = data_req_q;
-        next_retire   = retire_q;
-        next_on_ready = retire_on_ready_q;
+        next_data = data_req_q;
+        if (retire_on_ready_q) begin
+          next_retire   = retire_q;
+          next_on_ready = 1'b1;
+        end
       end else if (!stopped && program_q != null && retire_index < answered && !rng.chance(
               core_gap_percent
           )) begin
@@ -376,11 +392,17 @@ module mln_tb_core
           next_retire   = record_of(retire_index);
           next_on_ready = 1'b1;
         end else if (device_load_at(retire_index)) begin
-          if (!load_issued) next_data = data_of(retire_index);
-          else if (load_answered) next_retire = record_of(retire_index);
+          if (!load_issued) begin
+            next_data = data_of(retire_index);
+          end else if (load_answered) begin
+            next_retire = record_of(retire_index);
+            beside      = load_beside_record[PAIR] && load_beside_at(retire_index);
+          end
         end else begin
           next_retire = record_of(retire_index);
+          beside      = load_beside_record[PAIR] && load_beside_at(retire_index);
         end
+        if (beside) next_data = data_of(retire_index + 1);
       end
     end
 
@@ -396,7 +418,7 @@ module mln_tb_core
       fault = shadow_fault[PAIR];
       if (!fault.on_record) hit = cycle + 1 == fault.cycle;
       else if (fault_is_fetch(fault.field)) hit = next_fetch.valid && fetch_index >= fault.record;
-      else if (fault_is_data(fault.field)) hit = next_data.valid && retire_index >= fault.record;
+      else if (fault_is_data(fault.field)) hit = next_data.valid && retire_index + beside >= fault.record;
       else begin
         hit = next_retire.valid && (retire_index > fault.record ||
                                     (retire_index == fault.record && retire_part_index >= fault.part));

@@ -392,6 +392,7 @@ package mln_tb_pkg;
   bit                 load_error_ok[NUM_PAIRS];
   mln_tb_fault_t      shadow_fault[NUM_PAIRS];
   bit                 fetch_error_trap[NUM_PAIRS];
+  bit                 load_beside_record[NUM_PAIRS];
   bit [63:0]          trap_vector[NUM_PAIRS];
   mln_tb_fault_t      fault_plan[NUM_PAIRS][$];
   int unsigned        faults_fired[NUM_PAIRS];
