@@ -364,6 +364,15 @@ Test                                      Checks                                
                                           and the rollback restores the state before the waiting
                                           store, which is then written once. The base build reruns
                                           the program and writes every store once more.
+``top_load_beside_record_base``,          rule 3 of section 3.3 of the Interface Specification:     exists
+``top_load_beside_record_full``,          the core presents each device load of ``device_regs``
+``top_load_beside_record_rollback``,      beside the final record of the instruction before it.
+``top_load_beside_record_busy``,          The L2 lets one write response through per core stall,
+``top_load_beside_record_busy_full``      so the status load of each of the 12 rounds waits beside
+                                          its record with ``data_ready`` low. No assertion fires,
+                                          the streams equal the log, and at least 12 loads wait
+                                          and 12 are taken beside a record. ``_busy`` adds random
+                                          backpressure.
 ``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
 ``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
 ``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3

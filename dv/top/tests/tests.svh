@@ -9,6 +9,7 @@
 `include "tests/test_reset_pair.svh"
 `include "tests/test_mismatch.svh"
 `include "tests/test_fill_error.svh"
+`include "tests/test_load_beside_record.svh"
 `include "tests/tests_extra.svh"
 `include "tests/tests_rollback.svh"
 `include "tests/tests_rollback_review.svh"
@@ -18,15 +19,16 @@ task automatic run_test(string name);
   bit found;
   found = 1'b1;
   case (name)
-    "program_pair0": test_program_pair0();
-    "program_all":   test_program_all();
-    "bitflip":       test_bitflip();
-    "bitflip_pair0": test_bitflip_pair0();
-    "reset_block":   test_reset_block();
-    "reset_pair":    test_reset_pair();
-    "mismatch":      test_mismatch();
-    "fill_error":    test_fill_error();
-    default:         found = 1'b0;
+    "program_pair0":      test_program_pair0();
+    "program_all":        test_program_all();
+    "bitflip":            test_bitflip();
+    "bitflip_pair0":      test_bitflip_pair0();
+    "reset_block":        test_reset_block();
+    "reset_pair":         test_reset_pair();
+    "mismatch":           test_mismatch();
+    "fill_error":         test_fill_error();
+    "load_beside_record": test_load_beside_record();
+    default:              found = 1'b0;
   endcase
 
   // Corner, review and target tests
