@@ -79,11 +79,11 @@ module mln_axi_master
   // AR register
   // ==========================================================================
 
-  mln_axi_ax_t ar_q;
-  mln_axi_ax_t ar_d;
-  logic        ar_load;
-  logic        ar_en;
-  logic        rd_is_fill;
+  mln_rd_issue_t ar_q;
+  mln_rd_issue_t ar_d;
+  logic          ar_load;
+  logic          ar_en;
+  logic          ar_is_fill;
 
   // The register loads whenever it is free, with or without a read, so the
   // grant reaches only the payload and not the enable. The payload of an
@@ -93,26 +93,10 @@ module mln_axi_master
   assign axi_arb_ar_free_o = active_q && (!ar_q.valid || axi_ar_ready_i);
   assign ar_load           = axi_arb_ar_free_o && arb_axi_rd_i.valid;
   assign ar_en             = !active_q || !ar_q.valid || axi_ar_ready_i;
-  assign rd_is_fill        = arb_axi_rd_i.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV);
 
   always_comb begin
-    ar_d       = '0;
+    ar_d       = arb_axi_rd_i;
     ar_d.valid = ar_load;
-    ar_d.id    = arb_axi_rd_i.id;
-    ar_d.addr  = arb_axi_rd_i.addr;
-    if (rd_is_fill) begin
-      ar_d.len   = LEN_FILL;
-      ar_d.size  = SIZE_BEAT;
-      ar_d.burst = AXI_BURST_WRAP;
-      ar_d.cache = AXI_CACHE_NORMAL;
-      ar_d.prot  = PROT_INSTR;
-    end else begin
-      ar_d.len   = LEN_SINGLE;
-      ar_d.size  = {1'b0, arb_axi_rd_i.size};
-      ar_d.burst = AXI_BURST_INCR;
-      ar_d.cache = AXI_CACHE_DEVICE;
-      ar_d.prot  = PROT_DATA;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,7 +107,30 @@ module mln_axi_master
     end
   end
 
-  assign axi_ar_o = ar_q;
+  // The read issue arrives late in the cycle, so the register holds it as it
+  // came and the burst attributes are decoded from the registered kind on
+  // the way to the port.
+  assign ar_is_fill = ar_q.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV);
+
+  always_comb begin
+    axi_ar_o       = '0;
+    axi_ar_o.valid = ar_q.valid;
+    axi_ar_o.id    = ar_q.id;
+    axi_ar_o.addr  = ar_q.addr;
+    if (ar_is_fill) begin
+      axi_ar_o.len   = LEN_FILL;
+      axi_ar_o.size  = SIZE_BEAT;
+      axi_ar_o.burst = AXI_BURST_WRAP;
+      axi_ar_o.cache = AXI_CACHE_NORMAL;
+      axi_ar_o.prot  = PROT_INSTR;
+    end else begin
+      axi_ar_o.len   = LEN_SINGLE;
+      axi_ar_o.size  = {1'b0, ar_q.size};
+      axi_ar_o.burst = AXI_BURST_INCR;
+      axi_ar_o.cache = AXI_CACHE_DEVICE;
+      axi_ar_o.prot  = PROT_DATA;
+    end
+  end
 
   // ==========================================================================
   // R routing
