@@ -260,7 +260,8 @@ Test                                Checks                                      
 
 The table below lists the top-level tests. The scoreboard checks every run
 against the commit logs, the reset and lockstep rules and the ready signals in
-the first cycle of RUN, in addition to the checks named.
+the first cycle of RUN, and each read address against the fetch or device load
+it serves, in addition to the checks named.
 
 ========================================  ========================================================  ========
 Test                                      Checks                                                    Status

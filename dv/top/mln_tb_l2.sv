@@ -306,6 +306,7 @@ module mln_tb_l2
       if (aw_held.valid && aw_i !== aw_held) fail("L2: AW changed before AWREADY");
       if (w_held.valid && w_i !== w_held) fail("L2: W changed before WREADY");
       if ($isunknown({ar_i.valid, aw_i.valid, w_i.valid})) fail("L2: unknown valid on AR, AW or W");
+      if (ar_i.valid === 1'b1 && $isunknown(ar_i)) fail($sformatf("L2: unknown AR payload %h", ar_i));
 
       // Responses taken
       if (r_q.valid && r_ready_i === 1'b1) begin

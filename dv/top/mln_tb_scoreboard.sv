@@ -67,6 +67,12 @@ module mln_tb_scoreboard
   int unsigned           writes_open    [NUM_PAIRS];
   longint unsigned       store_accepts  [NUM_PAIRS] [$];
 
+  // Core requests that a read may serve
+  logic           [ADDR_W-1:0] fetch_waiting[NUM_PAIRS] [$];
+  bit                          load_waiting [NUM_PAIRS];
+  mln_data_req_t               load_request [NUM_PAIRS];
+  bit                          ar_stalled;
+
   initial begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
       pair_ref[p]     = new(p);
@@ -91,6 +97,111 @@ module mln_tb_scoreboard
       mln_tb_write_t write;
       write = l2_write_log.pop_front();
       pair_ref[write.aw.id[AXI_ID_W-1:AXI_KIND_W]].check_write(write);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Read address against the core requests it serves
+  // ==========================================================================
+
+  // A read is granted only while its pair is in RUN and goes out on AR in
+  // the next cycle, so the fetch or device load behind it is still waiting
+  // at the end of the cycle before its first ARVALID.
+  function automatic void check_device_start(int unsigned pair);
+    mln_data_req_t load;
+    load = load_request[pair];
+    if (!load_waiting[pair]) begin
+      fail($sformatf("pair %0d: device read of %h with no device load of the main core waiting",
+                     pair, ar_i.addr));
+    end else if (ar_i.addr !== load.addr || ar_i.size !== 3'(load.size) || ar_i.len !== 8'd0 ||
+                 ar_i.burst !== AXI_BURST_INCR || ar_i.cache !== AXI_CACHE_DEVICE ||
+                 ar_i.prot !== 3'b000) begin
+      fail($sformatf(
+           "pair %0d: device read %h size %0d len %0d burst %0d cache %b prot %b, the core waits for %h size %0d",
+           pair,
+           ar_i.addr,
+           ar_i.size,
+           ar_i.len,
+           ar_i.burst,
+           ar_i.cache,
+           ar_i.prot,
+           load.addr,
+           load.size
+           ));
+    end
+  endfunction
+
+  // A demand fill starts at the half line of the oldest fetch waiting for
+  // its line. A prefetch starts at the first half of a line that follows a
+  // fetched one, and a fetch of that line may already wait for it.
+  function automatic void check_fill_start(int unsigned pair);
+    bit [ADDR_W-7:0] line;
+    bit              prefetch;
+    int              oldest;
+    line     = ar_i.addr[ADDR_W-1:6];
+    prefetch = ar_i.addr[5] == 1'b0 && pair_ref[pair].fetched_lines.exists(line - 1);
+    oldest   = -1;
+    for (int i = 0; i < fetch_waiting[pair].size(); i++) begin
+      if (fetch_waiting[pair][i][ADDR_W-1:6] == line) begin
+        oldest = i;
+        break;
+      end
+    end
+    if (ar_i.len !== 8'd3 || ar_i.size !== 3'd4 || ar_i.burst !== AXI_BURST_WRAP ||
+        ar_i.cache !== AXI_CACHE_NORMAL || ar_i.prot !== 3'b100 || ar_i.addr[4:0] !== 5'd0) begin
+      fail($sformatf(
+           "pair %0d: fill %h len %0d size %0d burst %0d cache %b prot %b, expected a 32-byte aligned WRAP of 4 x 16 bytes, cache %b prot 100",
+           pair,
+           ar_i.addr,
+           ar_i.len,
+           ar_i.size,
+           ar_i.burst,
+           ar_i.cache,
+           ar_i.prot,
+           AXI_CACHE_NORMAL
+           ));
+    end
+    if (oldest < 0 && !prefetch) begin
+      fail($sformatf("pair %0d: fill of %h with no fetch of its line waiting, and no prefetch",
+                     pair, ar_i.addr));
+    end else if (oldest >= 0 && !prefetch && ar_i.addr[5] !== fetch_waiting[pair][oldest][5]) begin
+      fail($sformatf("pair %0d: fill of %h, but the oldest fetch waiting for the line is %h", pair,
+                     ar_i.addr, fetch_waiting[pair][oldest]));
+    end
+  endfunction
+
+  // The payload is held until ARREADY, so its first cycle is checked.
+  // Unknown bits are left to the L2's protocol check.
+  function automatic void check_read_start();
+    int unsigned kind;
+    if (ar_i.valid !== 1'b1 || ar_stalled || $isunknown(ar_i)) return;
+    kind = 32'(ar_i.id[AXI_KIND_W-1:0]);
+    if (kind == RD_KIND_DEV) check_device_start(32'(ar_i.id[AXI_ID_W-1:AXI_KIND_W]));
+    else if (kind != 3) check_fill_start(32'(ar_i.id[AXI_ID_W-1:AXI_KIND_W]));
+    else fail($sformatf("read of %h with unused ID %h", ar_i.addr, ar_i.id));
+  endfunction
+
+  function automatic void track_core_requests(int p);
+    mln_core_in_t  main_in;
+    mln_core_out_t main_out;
+    main_in  = dcls_core_i[p][ROLE_MAIN];
+    main_out = core_dcls_i[p][ROLE_MAIN];
+    if (main_in.rst_n !== 1'b1) begin
+      fetch_waiting[p].delete();
+      load_waiting[p] = 1'b0;
+      return;
+    end
+    if (main_in.fetch_rsp.valid === 1'b1 && fetch_waiting[p].size() > 0) begin
+      void'(fetch_waiting[p].pop_front());
+    end
+    if (main_out.fetch_req.valid === 1'b1 && main_in.fetch_ready === 1'b1) begin
+      fetch_waiting[p].push_back(main_out.fetch_req.addr);
+    end
+    if (main_in.load_rsp.valid === 1'b1) load_waiting[p] = 1'b0;
+    if (main_out.data_req.valid === 1'b1 && main_out.data_req.load === 1'b1 &&
+        main_in.data_ready === 1'b1) begin
+      load_waiting[p] = 1'b1;
+      load_request[p] = main_out.data_req;
     end
   endfunction
 
@@ -383,13 +494,18 @@ module mln_tb_scoreboard
           measuring[p]       = 1'b0;
           writes_open[p]     = 0;
           store_accepts[p].delete();
+          fetch_waiting[p].delete();
+          load_waiting[p] = 1'b0;
           for (int k = 0; k < RD_SRC_N; k++) reads_open[p][k] = 1'b0;
         end
+        ar_stalled = 1'b0;
       end
     end else begin
       watch_apb();
       track_bus();
       open_bus();
+      check_read_start();
+      ar_stalled = ar_i.valid === 1'b1 && ar_ready_i !== 1'b1;
 
       for (int p = 0; p < NUM_PAIRS; p++) begin
         mln_core_in_t main_in;
@@ -456,6 +572,7 @@ module mln_tb_scoreboard
         end
         shadow_running[p] = dcls_core_i[p][ROLE_SHADOW].rst_n === 1'b1;
         track_stores(p);
+        track_core_requests(p);
 
         // -------------------------------------------------------------------
         // Interrupts deferred until a replayed load has retired
