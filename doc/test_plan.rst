@@ -387,6 +387,15 @@ Test                                      Checks                                
                                           the streams equal the log, and at least 12 loads wait
                                           and 12 are taken beside a record. ``_busy`` adds random
                                           backpressure.
+``top_ar_fields``                         AR channel of section 8 of the Interface Specification.   exists
+                                          Each pair runs its own code, entering 32 fresh lines in
+                                          either half and ending each round with a device load of
+                                          1, 2, 4 or 8 bytes in a lane of its own. ARREADY is high
+                                          in 25% to 75% of the cycles. Every pair must issue fills
+                                          with both fill IDs, fills from the upper half line,
+                                          device reads of every size and one read per device load,
+                                          and wait for ARREADY on fills and device reads.
+``top_ar_fields_full``                    the same in the full build                                exists
 ``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
 ``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
 ``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3

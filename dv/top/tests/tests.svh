@@ -11,6 +11,7 @@
 `include "tests/test_fill_error.svh"
 `include "tests/test_load_beside_record.svh"
 `include "tests/tests_extra.svh"
+`include "tests/test_ar_fields.svh"
 `include "tests/tests_rollback.svh"
 `include "tests/tests_rollback_review.svh"
 `include "tests/tests_scrub.svh"
@@ -28,6 +29,7 @@ task automatic run_test(string name);
     "mismatch":           test_mismatch();
     "fill_error":         test_fill_error();
     "load_beside_record": test_load_beside_record();
+    "ar_fields":          test_ar_fields();
     default:              found = 1'b0;
   endcase
 
