@@ -66,6 +66,11 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a margin, so routing parasitics do not undo it
 export HOLD_SLACK_MARGIN = 15
 
+# Setup is repaired with a margin too: after detailed routing the parasitics
+# cost up to about 30 ps more than the global route estimate on the short
+# hold-buffered paths, which the repair would otherwise leave just passing
+export SETUP_SLACK_MARGIN = 30
+
 # ============================================================================
 # Hooks
 # ============================================================================
