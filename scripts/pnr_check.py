@@ -21,6 +21,9 @@ SECTIONS = [
     for title in (f"{check.title()} {corner}", f"{check.title()} {corner} failing endpoints")
 ] + ["Routing", "End"]
 
+# Past this size a block is laid out unit by unit, so no unit run may exceed it
+CELL_LIMIT = 40000
+
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 RULE = re.compile(r"^(#\s*=+|-+)$")
 WARNING = re.compile(r"^\[WARNING [A-Z]+-\d+\]")
@@ -204,6 +207,8 @@ def check_run(build, unit):
                 f"{check} slack {wns:.1f} ps at {corner}, {len(failing)} failing endpoints, "
                 f"worst {failing[0][1]}"
             )
+    if figures["cells"] > CELL_LIMIT:
+        faults.append(f"{figures['cells']} cells, more than the {CELL_LIMIT} of a unit run")
     if drc:
         faults.append(f"{drc} DRC violations")
     if unrouted:
