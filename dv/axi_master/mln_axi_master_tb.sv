@@ -117,6 +117,12 @@ module mln_axi_master_tb;
   mln_read_job_t    read_jobs           [        $];
   mln_axi_ax_t      ar_seen;
   bit               ar_waiting;
+  bit               issued_before;
+  bit               first_cycle_after_reset;
+  int               fills_taken         [NUM_PAIRS] [2];
+  int               fill_halves_taken   [2];
+  int               device_loads_taken  [NUM_PAIRS] [4];
+  int               resets_with_ar;
   int               reads_issued;
   int               beats_routed;
   int               reads_done;
@@ -268,19 +274,20 @@ module mln_axi_master_tb;
       drop_store[p]         = 1'b0;
     end
     accepted.delete();
-    aw_count   = 0;
-    w_count    = 0;
-    b_count    = 0;
-    ar_waiting = 1'b0;
-    aw_waiting = 1'b0;
-    w_waiting  = 1'b0;
-    issue      = '0;
-    wr_req     = '0;
-    r          = '0;
-    b          = '0;
-    ar_ready   = 1'b0;
-    aw_ready   = 1'b0;
-    w_ready    = 1'b0;
+    aw_count      = 0;
+    w_count       = 0;
+    b_count       = 0;
+    ar_waiting    = 1'b0;
+    issued_before = 1'b0;
+    aw_waiting    = 1'b0;
+    w_waiting     = 1'b0;
+    issue         = '0;
+    wr_req        = '0;
+    r             = '0;
+    b             = '0;
+    ar_ready      = 1'b0;
+    aw_ready      = 1'b0;
+    w_ready       = 1'b0;
   endtask
 
   task automatic check_quiet(string when);
@@ -296,6 +303,7 @@ module mln_axi_master_tb;
   // Reset asserted between clock edges, with traffic on every channel
   task automatic apply_reset(int cycles);
     #(SETTLE_DELAY);
+    resets_with_ar += int'(ar.valid === 1'b1);
     rst_n = 1'b0;
     #(SETTLE_DELAY);
     check_quiet("at reset");
@@ -312,6 +320,29 @@ module mln_axi_master_tb;
     r     = '0;
     b     = '0;
     rst_n = 1'b1;
+  endtask
+
+  // RREADY and BREADY are high from the first cycle after reset, which every
+  // step checks. A store and a read offered from that cycle are taken in the
+  // second cycle.
+  task automatic leave_reset();
+    int stores_before;
+    int reads_before;
+    load_stores(1);
+    store_percent = 100;
+    issue_percent = 100;
+    stores_before = stores_total;
+    reads_before  = reads_issued;
+
+    first_cycle_after_reset = 1'b1;
+    step();
+    first_cycle_after_reset = 1'b0;
+    check("store taken in the first cycle after reset", stores_total == stores_before);
+    check("read issued in the first cycle after reset", reads_issued == reads_before);
+
+    step();
+    check("no store taken in the second cycle after reset", stores_total == stores_before + 1);
+    check("no read issued in the second cycle after reset", reads_issued == reads_before + 1);
   endtask
 
   // ==========================================================================
@@ -383,7 +414,8 @@ module mln_axi_master_tb;
           issue.size = mln_size_e'($urandom_range(0, 3));
           issue.addr = ADDR_W'({$urandom, $urandom}) & ~ADDR_W'((1 << int'(issue.size)) - 1);
         end else begin
-          issue.size = SIZE_8;
+          // A fill's AR size is fixed, so the issued size is left random
+          issue.size = mln_size_e'($urandom_range(0, 3));
           issue.addr = ADDR_W'({$urandom, $urandom}) & ~ADDR_W'(31);
         end
       end
@@ -395,16 +427,13 @@ module mln_axi_master_tb;
   // ==========================================================================
 
   task automatic sample ();
-    // Read issue into the AR register
-    if (issue.valid) begin
-      check("read issued while the AR register is busy", ar_free === 1'b1);
-      expected_ar.push_back(expected_read(issue));
-      id_busy[issue.id] = 1'b1;
-      reads_issued++;
-    end
-
-    // AR stability and handshake
+    // AR stability, contents and latency
     if (ar_waiting) check("AR changed while waiting", ar === ar_seen);
+    if (issued_before) check("read issued in the cycle before is not on AR", ar.valid === 1'b1);
+    if (first_cycle_after_reset) begin
+      check("ARVALID high in the first cycle after reset", ar.valid === 1'b0);
+      check("AR free in the first cycle after reset", ar_free === 1'b0);
+    end
     if (ar.valid) begin
       check("AR without an issued read", expected_ar.size() != 0);
       if (expected_ar.size() != 0) begin
@@ -413,15 +442,33 @@ module mln_axi_master_tb;
     end
     ar_waiting = ar.valid && !ar_ready;
     ar_seen    = ar;
+
+    // AR handshake
     if (ar.valid && ar_ready && expected_ar.size() != 0) begin
       mln_read_job_t job;
-      void'(expected_ar.pop_front());
-      job.id         = ar.id;
-      job.beats_left = int'(ar.len) + 1;
-      job.ready_at   = cycle + $urandom_range(1, 20);
+      mln_axi_ax_t   taken;
+      taken           = expected_ar.pop_front();
+      job.id          = taken.id;
+      job.beats_left  = int'(taken.len) + 1;
+      job.ready_at    = cycle + $urandom_range(1, 20);
       job.error_seen  = 1'b0;
       job.exokay_seen = 1'b0;
       read_jobs.push_back(job);
+      if (taken.id[1:0] == 2'(RD_KIND_DEV)) begin
+        device_loads_taken[taken.id[3:2]][taken.size]++;
+      end else begin
+        fills_taken[taken.id[3:2]][taken.id[0]]++;
+        fill_halves_taken[taken.addr[5]]++;
+      end
+    end
+
+    // Read issue into the AR register, presented in the next cycle
+    issued_before = issue.valid;
+    if (issue.valid) begin
+      check("read issued while the AR register is busy", ar_free === 1'b1);
+      expected_ar.push_back(expected_read(issue));
+      id_busy[issue.id] = 1'b1;
+      reads_issued++;
     end
 
     // R routing
@@ -627,35 +674,54 @@ module mln_axi_master_tb;
     end
   endtask
 
+  task automatic clear_read_counts();
+    foreach (fills_taken[p, slot]) fills_taken[p][slot] = 0;
+    foreach (device_loads_taken[p, size]) device_loads_taken[p][size] = 0;
+    foreach (fill_halves_taken[half]) fill_halves_taken[half] = 0;
+  endtask
+
+  // Every pair must have had an AR checked for each fill slot and load size
+  task automatic check_read_counts();
+    int fewest_fills;
+    int fewest_loads;
+    fewest_fills = fills_taken[0][0];
+    fewest_loads = device_loads_taken[0][0];
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        check($sformatf("no fill AR of pair %0d slot %0d", p, slot), fills_taken[p][slot] > 0);
+        if (fills_taken[p][slot] < fewest_fills) fewest_fills = fills_taken[p][slot];
+      end
+      for (int size = 0; size < 4; size++) begin
+        check($sformatf("no device load AR of pair %0d with %0d bytes", p, 1 << size),
+              device_loads_taken[p][size] > 0);
+        if (device_loads_taken[p][size] < fewest_loads) fewest_loads = device_loads_taken[p][size];
+      end
+    end
+    check("no fill AR of a lower half line", fill_halves_taken[0] > 0);
+    check("no fill AR of an upper half line", fill_halves_taken[1] > 0);
+    $display("reads: at least %0d fill ARs per pair and slot, %0d device load ARs per pair and size",
+             fewest_fills, fewest_loads);
+  endtask
+
   // Reads and writes with random backpressure on every channel
   task automatic test_traffic(int cycles, bit with_resets);
-    int stores_before;
-    int reads_before;
     reads_issued      = 0;
     beats_routed      = 0;
     interleaved_beats = 0;
     stores_total      = 0;
     split_handshakes  = 0;
     resets_done       = 0;
+    resets_with_ar    = 0;
+    clear_read_counts();
     set_knobs(60, 50);
     load_stores(cycles / 8);
     for (int n = 0; n < cycles; n++) begin
-      if (with_resets && $urandom_range(0, 799) == 0) begin
+      // The first reset waits for a pending AR, to see it cleared at once
+      if (with_resets && (resets_with_ar == 0 ? ar.valid === 1'b1 && n >= 100 :
+                          $urandom_range(0, 799) == 0)) begin
         apply_reset($urandom_range(1, 4));
-        // RREADY and BREADY are high from the first cycle after reset, which
-        // every step checks. A read and a store offered then are taken in the
-        // second cycle, when the pairs of the block are still in reset.
+        leave_reset();
         load_stores(40);
-        store_percent = 100;
-        issue_percent = 100;
-        stores_before = stores_total;
-        reads_before  = reads_issued;
-        step();
-        check("store taken in the first cycle after reset", stores_total == stores_before);
-        check("read issued in the first cycle after reset", reads_issued == reads_before);
-        step();
-        check("no store taken in the second cycle after reset", stores_total == stores_before + 1);
-        check("no read issued in the second cycle after reset", reads_issued == reads_before + 1);
         resets_done++;
         set_knobs(60, 50);
       end
@@ -664,6 +730,8 @@ module mln_axi_master_tb;
     drain(2000);
     check("no read beat interleaved with another read", interleaved_beats > 0);
     check("reset test made no reset", !with_resets || resets_done > 0);
+    check("no reset while ARVALID was high", !with_resets || resets_with_ar > 0);
+    check_read_counts();
     check("AWREADY and WREADY never split", split_handshakes > 0);
     check("no fill ended clean", clean_fills > 0);
     check("no fill ended with an OKAY beat after an error beat", late_ok_fills > 0);
@@ -675,6 +743,7 @@ module mln_axi_master_tb;
         reads_issued, beats_routed, interleaved_beats, stores_total, split_handshakes, resets_done);
     $display("traffic: %0d clean fills, %0d fills ending OKAY after an error beat", clean_fills,
              late_ok_fills);
+    if (with_resets) $display("traffic: %0d resets with ARVALID high", resets_with_ar);
   endtask
 
   // Four pairs with full queues and no backpressure: one store per cycle
@@ -718,18 +787,14 @@ module mln_axi_master_tb;
     rst_n = 1'b1;
     clear_environment();
     set_knobs(60, 50);
-    #1 rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     case (test_name)
       "all", "traffic", "rate", "reset": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
-    repeat (3) @(posedge clk);
-    #(DRIVE_DELAY);
-    check_quiet("in the first reset");
-    rst_n = 1'b1;
-    @(posedge clk);
-    #(DRIVE_DELAY);
+    apply_reset(3);
+    leave_reset();
+    drain(500);
 
     if (test_name == "traffic" || test_name == "all") test_traffic(6000, 0);
     if (test_name == "rate" || test_name == "all") test_write_rate();
