@@ -193,12 +193,13 @@ Test                                Checks                                      
                                     raised back, against a spent-count model
 ``token_bucket_random``             the same model with random takes, clears, refill periods   exists
                                     and depth changes that do not go below the spent count
-``axi_master_traffic``              AXI forms, interleaved R beats, write order,               exists
-                                    backpressure, clean fills with EXOKAY beats, from a
-                                    random initial state
-``axi_master_rate``                 one AR per cycle, request to AR in one cycle, one store    exists
-                                    per cycle
-``axi_master_reset``                reset in mid-traffic                                       exists
+``axi_master_traffic``              AR of each fill slot and device load size of every pair,   exists
+                                    in the cycle after its issue, interleaved R beats, write
+                                    order, backpressure, clean fills with EXOKAY beats, from
+                                    a random initial state
+``axi_master_rate``                 one store per cycle                                        exists
+``axi_master_reset``                reset in mid-traffic, the first with an AR waiting, no AR  exists
+                                    and no read taken in the first cycle after reset
 ``regs_reset_values``               reset value of every register                              exists
 ``regs_map``                        read and write paths of every register                     exists
 ``regs_errors``                     every PSLVERR cause                                        exists
