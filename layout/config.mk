@@ -66,10 +66,12 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a margin, so routing parasitics do not undo it
 export HOLD_SLACK_MARGIN = 15
 
-# Setup is repaired with a margin too: after detailed routing the parasitics
-# cost up to about 30 ps more than the global route estimate on the short
-# hold-buffered paths, which the repair would otherwise leave just passing
-export SETUP_SLACK_MARGIN = 30
+# Setup is repaired with a margin too, because the routed parasitics cost up
+# to about 30 ps more than the global route estimate on short hold-buffered
+# paths. It stays at 20 ps, since the R beats cross the AXI master unregistered
+# in a window of 40 ps at BC to 159 ps at WC, which has no room for a 30 ps
+# setup margin beside the hold margin.
+export SETUP_SLACK_MARGIN = 20
 
 # ============================================================================
 # Hooks
