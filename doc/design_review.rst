@@ -289,3 +289,50 @@ M3    Under the random backpressure of the program    medium    None. The readin
       from the drain rule and the other pairs'
       writes, not from an AXI transfer of the pair.
 ====  ==============================================  ========  ==============================================  ============================================
+
+5.2  AR Register and Setup Repair Margin
+----------------------------------------
+
+A later change closed the two unit layouts that missed setup. The AR register
+of the AXI master now holds the arbiter's read as issued, and the burst
+attributes (``len``, ``size``, ``burst``, ``cache``, ``prot``) are decoded
+after it from the registered kind. The layout repairs setup with a margin. A
+reviewer with no part in the change read the requirements, sections 12.3 and
+12.4 of the specification, the constraints, the layout settings and scripts,
+the report check and the diff. The reviewer ran lint, elaboration and a
+formal comparison of the old and new AXI master, which proved every AR field
+equal whenever AR valid is high and the whole AR output equal from the first
+clock edge after reset. A control run that also demanded equal AR fields
+during reset failed, as expected, because the fields other than valid now
+show the decode of a fill while reset is asserted. Section 12.3 fixes only
+valid there, so that is no fault. No simulation, synthesis or layout was run
+in the review. The table below lists the findings.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+A1    The report check passes a unit run of any       low       The check fails a routed unit of more than      ``make pnr-check``
+      size, while the layout notes state that                   40,000 cells.
+      every run stays under the 40,000 cells of a
+      unit run. The setup margin adds cells.
+A2    The hold repair of the post-CTS hook runs       medium    The hook was given the setup margin in a        ``make pnr`` (AXI master hold at BC +1.6 ps,
+      with no setup margin and can spend what the               trial, and the AXI master then missed hold at   setup at WC +10.9 ps)
+      flow's repair built. With a 30 ps margin the              BC by 4.5 ps on its R beat outputs. The hook
+      AXI master missed setup at WC by 2.1 ps on                was left as it was, and the margin is 20 ps,
+      its R beat outputs, whose port budgets leave              which fits the window beside the 15 ps hold
+      a window of 40 ps at BC to 159 ps at WC.                  margin.
+A3    The settings table of the layout notes had no   low       Rows for the setup margin, the aspect ratio     documentation only
+      row for the setup margin, and the comment of              and the core margin were added. The 30 ps
+      the margin gave a figure that no run                      figure comes from the cache run of
+      recorded.                                                 ``make pnr`` before the change, whose grant
+                                                                path showed +20.9 ps at the global route
+                                                                repair and -7.6 ps after routing.
+====  ==============================================  ========  ==============================================  ============================================
+
+The new top-level checks of every AR field (``top_ar_fields`` and its
+full-build twin) and the unit checks of AR latency and of the first cycle
+after reset (``axi_master_traffic``, ``axi_master_reset``) were added with
+this change. ``make test`` at commit ``b94f8a9``, which holds the RTL of this
+release, passed 270 of 272 tests, and the two that failed are the known
+failures of the known issues. The unit checks were added after that run, and
+the three AXI master unit tests pass with them.

@@ -17,11 +17,11 @@ lists them with the requirement they leave open.
 =====================================  ============================================================
 Step                                   Open requirement
 =====================================  ============================================================
-Layout of the assembled top            ``make pnr`` lays out the ten units one by one (section 3
-                                       for the two that miss). The top's clock tree, the wires
-                                       between units and the glue of ``mln_pair`` and the top
-                                       (1,672 flops of the shadow delay lines, port gating and
-                                       the reset synchronizer) are in no layout run.
+Layout of the assembled top            ``make pnr`` lays out the ten units one by one. The top's
+                                       clock tree, the wires between units and the glue of
+                                       ``mln_pair`` and the top (1,672 flops of the shadow delay
+                                       lines, port gating and the reset synchronizer) are in no
+                                       layout run.
 Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
                                        not at 256 rows and 81 words. The scrubber uses its size
                                        only in the compares for the last row and target.
@@ -50,16 +50,9 @@ figure and the make target that measured it.
 =======================================  ===========  ========================================  =====================
 Target                                   Requirement  Best figure                               Measured by
 =======================================  ===========  ========================================  =====================
-Clock margin of 10% in synthesis         575 MHz      full build +63.5 ps with 51 endpoints     ``make synth-builds``
-of the full, base and scrubber builds                 below 174 ps, +136.4 ps with 28 one
-                                                      merge earlier; base +141.7 ps with 9;
-                                                      scrubber +154.3 ps with 29
-Layout of ``mln_icache`` with no         575 MHz      setup slack -7.6 ps at WC on the state    ``make pnr``
-negative setup or hold slack at the                   flops of the two fill slots, from the
-slow and fast corners                                 arbiter grant
-Layout of ``mln_axi_master`` with no     575 MHz      setup slack -5.3 ps at WC on two bits     ``make pnr``
-negative setup or hold slack at the                   of the AR payload register
-slow and fast corners
+Clock margin of 10% in synthesis         575 MHz      full build +131.4 ps with 17 endpoints    ``make synth-builds``
+of the full, base and scrubber builds                 below 174 ps; base +91.2 ps with 32;
+                                                      scrubber +93.8 ps with 45
 =======================================  ===========  ========================================  =====================
 
 Every build meets 575 MHz in synthesis, and the rollback build holds the 10%
@@ -67,13 +60,13 @@ margin that the release takes as its criterion, because placement wires and
 the clock tree take more than that. Two rounds of RTL changes moved the cache,
 the golden file, the commit queue, the arbiter, the store buffer and the APB
 read path off the margin (section 5 of the synthesis notes in
-``syn/README.rst``). The endpoints left below it are on the read request,
-choice and grant path into the AR register, and in the fault unit's record
-queue (section 4, "Read grant path timing" and "Record queue timing"). The
-two unit layouts that miss fail on the same read grant path, after two
-attempts each. Closing it needs a stage between the arbiter's choice and the
-AR register, which the fill latency of the storm (47 of 48 cycles) cannot pay
-for today.
+``syn/README.rst``). Most endpoints left below it are on the read request,
+choice and grant path into the AR register and the fill slots (section 4,
+"Read grant path timing"). The scrubber build also holds 19 from the reset
+synchronizer to the ports. A stage between the arbiter's choice and the AR
+register would take them off the margin, but the fill latency of the storm
+(47 of 48 cycles) cannot pay for it today. Every unit layout passes
+(``make pnr``).
 
 4  Weaknesses
 =============
@@ -159,10 +152,15 @@ Unit layout budgets                        The port budgets of the unit runs com
                                            against these budgets.
 Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and
                                            outputs. The cache grows from 20,587 cells in synthesis to
-                                           36,147 routed, close to the 40,000 cells allowed for one run,
-                                           and the AXI master from 1,749 to 5,018.
-Unit layouts with little slack             The pair controller passes setup by 4.9 ps, and the two runs
-                                           that miss are within 8 ps (section 3).
+                                           35,639 routed, close to the 40,000 cells allowed for one run,
+                                           and the AXI master from 1,711 to 5,004.
+Unit layouts with little slack             The pair controller passes setup at WC by 5.0 ps, the cache by
+                                           9.3 ps and the AXI master by 10.9 ps. The AXI master passes
+                                           hold at BC by 1.6 ps and the fault unit by 3.7 ps. The R beats
+                                           cross the AXI master unregistered, within a window of 40 ps at
+                                           BC to 159 ps at WC between its port budgets, and a setup repair
+                                           margin of 30 ps made that run miss setup by 2.1 ps, so any
+                                           change to that path or to the repair settings can tip it.
 Scope of the netlist test                  Three tests (``program_all``, ``rollback_programs`` and
                                            ``reset_pair``) run on the synthesized netlist, without timing
                                            and without array or golden flips, since the backdoor needs the
@@ -170,15 +168,17 @@ Scope of the netlist test                  Three tests (``program_all``, ``rollb
 Read grant path timing                     A read is requested, chosen and granted, and its AR payload is
                                            loaded, in one cycle, as section 7.1 of the specification
                                            requires. In ``make synth`` of the full build (worst setup slack
-                                           +63.5 ps, 51 endpoints below the 174 ps margin) every endpoint
-                                           below the margin is on this path: 47 from the pair controller's
-                                           RUN copy to the AR register (63.5 ps), and 4 into the store
-                                           buffer, the arbiter and a fill slot. The base build gave
-                                           +141.7 ps with 9 endpoints below the margin, all from the
-                                           pair controller's RUN copy to the AR register. Runs of nearly
-                                           the same RTL moved these paths by more than 100 ps, down to
-                                           -25.0 ps in the full build. Most of their delay is in buffer
-                                           trees behind the request and grant nets.
+                                           +131.4 ps, 17 endpoints below the 174 ps margin) every endpoint
+                                           below the margin is on this path: 16 from the pair controller's
+                                           RUN copy to the AR register and 1 from it to fill slot 1 of the
+                                           cache. In ``make synth-builds`` the base build gave +91.2 ps with
+                                           31 endpoints from the fill arbiter to the AR register and 1
+                                           between the fill slots, and the scrubber build +93.8 ps with 45,
+                                           of which 26 are on this path and 19 run from the reset
+                                           synchronizer to the ports. Runs of nearly the same RTL moved
+                                           these paths by more than 100 ps, down to -25.0 ps in the full
+                                           build. Most of their delay is in buffer trees behind the
+                                           request and grant nets.
 Record queue timing                        The fault unit's record queue of one pair held 16 endpoints at
                                            154.5 ps, from its count into its entries, in the full build
                                            one main merge earlier, and none in the latest run. A change
