@@ -57,15 +57,14 @@ of the full, base and scrubber builds                 below 174 ps; base +91.2 p
 
 Every build meets 575 MHz in synthesis, and the rollback build holds the 10%
 margin that the release takes as its criterion, because placement wires and
-the clock tree take more than that. Two rounds of RTL changes moved the cache,
-the golden file, the commit queue, the arbiter, the store buffer and the APB
-read path off the margin (section 5 of the synthesis notes in
-``syn/README.rst``). Most endpoints left below it are on the read request,
-choice and grant path into the AR register and the fill slots (section 4,
-"Read grant path timing"). The scrubber build also holds 19 from the reset
-synchronizer to the ports. A stage between the arbiter's choice and the AR
-register would take them off the margin, but the fill latency of the storm
-(47 of 48 cycles) cannot pay for it today. Every unit layout passes
+the clock tree take more than that. The endpoints left below it are listed
+in section 5 of the synthesis notes in ``syn/README.rst``. Most are on the
+read request, choice and grant path into the AR register and the fill slots
+(section 4, "Read grant path timing"), which a stage between the arbiter's
+choice and the AR register would take off the margin, but the fill latency of
+the storm (47 of 48 cycles) cannot pay for it today. The scrubber build also
+holds 19 from the reset synchronizer to the APB read data ports and 2 from
+the store buffer to the W register. Every unit layout passes
 (``make pnr``).
 
 4  Weaknesses
@@ -174,8 +173,9 @@ Read grant path timing                     A read is requested, chosen and grant
                                            cache. In ``make synth-builds`` the base build gave +91.2 ps with
                                            31 endpoints from the fill arbiter to the AR register and 1
                                            between the fill slots, and the scrubber build +93.8 ps with 45,
-                                           of which 26 are on this path and 19 run from the reset
-                                           synchronizer to the ports. Runs of nearly the same RTL moved
+                                           of which 24 are on this path, 19 run from the reset
+                                           synchronizer to the APB read data ports and 2 from the store
+                                           buffer to the W register. Runs of nearly the same RTL moved
                                            these paths by more than 100 ps, down to -25.0 ps in the full
                                            build. Most of their delay is in buffer trees behind the
                                            request and grant nets.
