@@ -114,13 +114,13 @@ Restore length in the controller proof     ``pair_ctrl.sby`` assumes that the go
                                            simulation only.
 Synthesis variation                        Worst setup slack moves by more than 100 ps between runs of
                                            nearly the same RTL.
-Run time of ``make ci``                    A clean run of ``.ci/run`` with an empty HOME took 53 minutes on
-                                           an eight-core machine, well above the half hour aimed at.
-                                           Coverage takes 42 of them. Verilator needs about 20 minutes to
-                                           convert each of the four top-level models, which run side by
-                                           side, before their 270 tests run. Lint, the tests in the
-                                           simulator, elaboration and the proofs take about 6 minutes
-                                           together, and the mutants about 4.
+Run time of ``make ci``                    A clean run of ``.ci/run`` with an empty HOME took 37 minutes on
+                                           an eight-core machine, above the half hour aimed at. Coverage
+                                           takes 30 of them. Verilator needs 16 to 20 minutes to convert
+                                           each of the four top-level models, which run side by side,
+                                           before their 272 tests run. The installs, lint, the tests in
+                                           the simulator, elaboration, the proofs and the mutants take
+                                           about 7 minutes together.
 Calibrated corner tests                    ``top_scrub_same_set`` (tag-error meeting) and
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.
