@@ -84,13 +84,17 @@ module mln_axi_master
   logic          ar_load;
   logic          ar_en;
   logic          ar_is_fill;
+  logic          ar_free_valid_q;
 
   // The register loads whenever it is free, with or without a read, so the
   // grant reaches only the payload and not the enable. The payload of an
   // empty register is not defined. The enable also opens before the master
-  // is active, which keeps it a different gate from the free flag, so AR
-  // ready reaches the grant without passing the buffer tree of the enable.
-  assign axi_arb_ar_free_o = active_q && (!ar_q.valid || axi_ar_ready_i);
+  // is active.
+  //
+  // The free flag is taken from a copy of the valid bit. From the valid bit
+  // itself, synthesis builds it as the enable ANDed with active, behind the
+  // buffer tree of the whole register, and AR ready reaches the grant late.
+  assign axi_arb_ar_free_o = active_q && (!ar_free_valid_q || axi_ar_ready_i);
   assign ar_load           = axi_arb_ar_free_o && arb_axi_rd_i.valid;
   assign ar_en             = !active_q || !ar_q.valid || axi_ar_ready_i;
 
@@ -101,22 +105,39 @@ module mln_axi_master
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_q <= '0;
+      ar_q            <= '0;
+      ar_free_valid_q <= 1'b0;
     end else if (ar_en) begin
-      ar_q <= ar_d;
+      ar_q            <= ar_d;
+      ar_free_valid_q <= ar_load;
     end
   end
 
-  // The read issue arrives late in the cycle, so the register holds it as it
-  // came and the burst attributes are decoded from the registered kind on
-  // the way to the port.
-  assign ar_is_fill = ar_q.id[AXI_KIND_W-1:0] != AXI_KIND_W'(RD_KIND_DEV);
+  // The register holds the offers of all pairs, so the arbiter's choice
+  // reaches only its one-hot pair bits. The chosen read is selected by them
+  // and its burst attributes are decoded from its kind on the way to the
+  // port.
+  mln_rd_offer_t     ar_read;
+  logic [PAIR_W-1:0] ar_pair;
+
+  always_comb begin
+    ar_read = '0;
+    ar_pair = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (ar_q.pair[pair]) begin
+        ar_read = ar_read | ar_q.offer[pair];
+        ar_pair = ar_pair | PAIR_W'(pair);
+      end
+    end
+  end
+
+  assign ar_is_fill = ar_read.kind != AXI_KIND_W'(RD_KIND_DEV);
 
   always_comb begin
     axi_ar_o       = '0;
     axi_ar_o.valid = ar_q.valid;
-    axi_ar_o.id    = ar_q.id;
-    axi_ar_o.addr  = ar_q.addr;
+    axi_ar_o.id    = {ar_pair, ar_read.kind};
+    axi_ar_o.addr  = ar_read.addr;
     if (ar_is_fill) begin
       axi_ar_o.len   = LEN_FILL;
       axi_ar_o.size  = SIZE_BEAT;
@@ -125,7 +146,7 @@ module mln_axi_master
       axi_ar_o.prot  = PROT_INSTR;
     end else begin
       axi_ar_o.len   = LEN_SINGLE;
-      axi_ar_o.size  = {1'b0, ar_q.size};
+      axi_ar_o.size  = {1'b0, ar_read.size};
       axi_ar_o.burst = AXI_BURST_INCR;
       axi_ar_o.cache = AXI_CACHE_DEVICE;
       axi_ar_o.prot  = PROT_DATA;
@@ -206,7 +227,11 @@ module mln_axi_master
   logic        [NUM_PAIRS-1:0] wr_pending;
   logic                        wr_can_accept;
   logic                        wr_accept;
+
+  // The device flag is taken from every pair for the AW register
+  /* verilator lint_off UNUSEDSIGNAL */
   mln_wr_req_t                 wr_store;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_can_accept = active_q && (!axi_aw_o.valid || axi_aw_ready_i) &&
                          (!axi_w_o.valid || axi_w_ready_i);
@@ -248,40 +273,59 @@ module mln_axi_master
   // AW and W registers
   // ==========================================================================
 
+  // AW and W as each copy below holds them. The device flag, size and low
+  // address bits of a store come late from the pairs, so the cache
+  // attribute of every pair is kept and selected by the owner after the
+  // register, and the strobes are decoded after it. The last bit is set
+  // from the first load on and gates the strobes, which are zero before it.
+  typedef struct packed {
+    logic                 valid;
+    logic [AXI_ID_W-1:0]  id;
+    logic [ADDR_W-1:0]    addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic [NUM_PAIRS-1:0] normal;
+    logic [2:0]           prot;
+  } mln_aw_copy_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [XLEN-1:0]     data;
+    mln_size_e           size;
+    logic [LANE_W-1:0]   lane;
+    logic                last;
+  } mln_w_copy_t;
+
   mln_axi_ax_t                  aw_q;
-  mln_axi_ax_t                  aw_d;
+  mln_aw_copy_t                 aw_d;
+  mln_aw_copy_t                 aw_held;
   logic                         aw_en;
   mln_axi_w_t                   w_q;
-  mln_axi_w_t                   w_d;
+  mln_w_copy_t                  w_d;
+  mln_w_copy_t                  w_held;
   logic                         w_en;
   logic        [AXI_STRB_W-1:0] store_mask;
 
   always_comb begin
-    case (wr_store.size)
-      SIZE_1:  store_mask = MASK_1;
-      SIZE_2:  store_mask = MASK_2;
-      SIZE_4:  store_mask = MASK_4;
-      SIZE_8:  store_mask = MASK_8;
-      default: store_mask = MASK_8;
-    endcase
-  end
+    aw_d        = '0;
+    aw_d.valid  = wr_accept;
+    aw_d.id     = {owner_q, AXI_KIND_W'(WR_KIND_STORE)};
+    aw_d.addr   = wr_store.addr;
+    aw_d.len    = LEN_SINGLE;
+    aw_d.size   = {1'b0, wr_store.size};
+    aw_d.burst  = AXI_BURST_INCR;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      aw_d.normal[pair] = !pair_axi_wr_req_i[pair].device;
+    end
+    aw_d.prot   = PROT_DATA;
 
-  always_comb begin
-    aw_d       = '0;
-    aw_d.valid = wr_accept;
-    aw_d.id    = {owner_q, AXI_KIND_W'(WR_KIND_STORE)};
-    aw_d.addr  = wr_store.addr;
-    aw_d.len   = LEN_SINGLE;
-    aw_d.size  = {1'b0, wr_store.size};
-    aw_d.burst = AXI_BURST_INCR;
-    aw_d.cache = wr_store.device ? AXI_CACHE_DEVICE : AXI_CACHE_NORMAL;
-    aw_d.prot  = PROT_DATA;
-
-    w_d        = '0;
-    w_d.valid  = wr_accept;
-    w_d.data   = {wr_store.data, wr_store.data};
-    w_d.strb   = store_mask << wr_store.addr[LANE_W-1:0];
-    w_d.last   = 1'b1;
+    w_d         = '0;
+    w_d.valid   = wr_accept;
+    w_d.data    = wr_store.data;
+    w_d.size    = wr_store.size;
+    w_d.lane    = wr_store.addr[LANE_W-1:0];
+    w_d.last    = 1'b1;
   end
 
   // As for AR, both registers load whenever they are free, so the accept
@@ -289,20 +333,99 @@ module mln_axi_master
   assign aw_en = !aw_q.valid || axi_aw_ready_i;
   assign w_en  = !w_q.valid || axi_w_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_q <= '0;
-    end else if (aw_en) begin
-      aw_q <= aw_d;
+  // Each register is built from two copies. The copy that is not on the
+  // port takes the store in every cycle, and a load only swaps the copies.
+  // The readies come late from the port, so they only toggle the side
+  // flops. As enables of the payloads, synthesis would merge them into the
+  // selects of the owner mux, four times as many loads.
+  //
+  // The side flop is kept once for every byte of a copy, and each one
+  // selects and enables its own byte. A single side flop would reach the
+  // output mux through a buffer tree several inverters deep.
+  localparam int unsigned SIDE_BITS = 8;
+  localparam int unsigned AW_BITS   = $bits(mln_aw_copy_t);
+  localparam int unsigned W_BITS    = $bits(mln_w_copy_t);
+  localparam int unsigned AW_SIDES  = (AW_BITS + SIDE_BITS - 1) / SIDE_BITS;
+  localparam int unsigned W_SIDES   = (W_BITS + SIDE_BITS - 1) / SIDE_BITS;
+
+  logic [1:0][AW_BITS-1:0] aw_copy_q;
+  logic [1:0][ W_BITS-1:0] w_copy_q;
+  logic [ AW_SIDES-1:0]    aw_side_q;
+  logic [  W_SIDES-1:0]    w_side_q;
+
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    localparam logic COPY = 1'(c);
+
+    for (genvar b = 0; b < AW_BITS; b++) begin : g_aw_bit
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          aw_copy_q[c][b] <= 1'b0;
+        end else if (aw_side_q[b/SIDE_BITS] != COPY) begin
+          aw_copy_q[c][b] <= aw_d[b];
+        end
+      end
+    end
+
+    for (genvar b = 0; b < W_BITS; b++) begin : g_w_bit
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          w_copy_q[c][b] <= 1'b0;
+        end else if (w_side_q[b/SIDE_BITS] != COPY) begin
+          w_copy_q[c][b] <= w_d[b];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_q <= '0;
-    end else if (w_en) begin
-      w_q <= w_d;
+      aw_side_q <= '0;
+    end else if (aw_en) begin
+      aw_side_q <= ~aw_side_q;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_side_q <= '0;
+    end else if (w_en) begin
+      w_side_q <= ~w_side_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < AW_BITS; b++) begin
+      aw_held[b] = aw_copy_q[aw_side_q[b/SIDE_BITS]][b];
+    end
+    for (int unsigned b = 0; b < W_BITS; b++) begin
+      w_held[b] = w_copy_q[w_side_q[b/SIDE_BITS]][b];
+    end
+  end
+
+  always_comb begin
+    aw_q.valid = aw_held.valid;
+    aw_q.id    = aw_held.id;
+    aw_q.addr  = aw_held.addr;
+    aw_q.len   = aw_held.len;
+    aw_q.size  = aw_held.size;
+    aw_q.burst = aw_held.burst;
+    aw_q.cache = aw_held.normal[aw_held.id[AXI_ID_W-1:AXI_KIND_W]] ? AXI_CACHE_NORMAL
+                                                                  : AXI_CACHE_DEVICE;
+    aw_q.prot  = aw_held.prot;
+  end
+
+  always_comb begin
+    case (w_held.size)
+      SIZE_1:  store_mask = MASK_1;
+      SIZE_2:  store_mask = MASK_2;
+      SIZE_4:  store_mask = MASK_4;
+      SIZE_8:  store_mask = MASK_8;
+      default: store_mask = MASK_8;
+    endcase
+    w_q.valid = w_held.valid;
+    w_q.data  = {w_held.data, w_held.data};
+    w_q.strb  = w_held.last ? store_mask << w_held.lane : '0;
+    w_q.last  = w_held.last;
   end
 
   assign axi_aw_o = aw_q;

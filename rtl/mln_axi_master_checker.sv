@@ -53,6 +53,27 @@ module mln_axi_master_checker
   endfunction
 
   // ==========================================================================
+  // Read chosen by the arbiter
+  // ==========================================================================
+
+  logic          [AXI_ID_W-1:0] issue_id;
+  mln_rd_offer_t                issue_read;
+  logic                         issue_taken;
+
+  always_comb begin
+    issue_id   = '0;
+    issue_read = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (arb_axi_rd_i.pair[pair]) begin
+        issue_id   = {PAIR_W'(pair), arb_axi_rd_i.offer[pair].kind};
+        issue_read = arb_axi_rd_i.offer[pair];
+      end
+    end
+  end
+
+  assign issue_taken = axi_arb_ar_free_o && arb_axi_rd_i.valid;
+
+  // ==========================================================================
   // Stores accepted and not yet on AW or W
   // ==========================================================================
 
@@ -155,19 +176,32 @@ module mln_axi_master_checker
   // Reads
   // ==========================================================================
 
+  a_issue_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_axi_rd_i.valid |-> $onehot(arb_axi_rd_i.pair))
+  else $error("read issued to pairs %b", arb_axi_rd_i.pair);
+
   a_ar_from_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_arb_ar_free_o && arb_axi_rd_i.valid |=>
+    issue_taken |=>
       axi_ar_o.valid && (axi_ar_o.id == $past(
-      arb_axi_rd_i.id
+      issue_id
   )) && (axi_ar_o.addr == $past(
-      arb_axi_rd_i.addr
+      issue_read.addr
   )))
   else $error("AR differs from the read issued");
 
+  a_ar_load_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_taken && (issue_read.kind == AXI_KIND_W'(RD_KIND_DEV)) |=>
+      (axi_ar_o.size == {1'b0, $past(
+      issue_read.size
+  )}))
+  else $error("AR size differs from the device load issued");
+
   a_ar_only_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(axi_arb_ar_free_o && arb_axi_rd_i.valid) |=> !$rose(
+    !issue_taken |=> !$rose(
       axi_ar_o.valid
   ))
   else $error("AR without an issued read");

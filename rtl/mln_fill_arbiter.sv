@@ -89,14 +89,32 @@ module mln_fill_arbiter
     end
   endfunction
 
-  // Least slack first, which is the longest wait, ties in round-robin order
+  // The pair before each pair in round-robin order, as a one-hot vector
+  function automatic logic [NUM_PAIRS-1:0] pair_before(input logic [NUM_PAIRS-1:0] onehot);
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      pair_before[pair] = onehot[(pair+1)%NUM_PAIRS];
+    end
+  endfunction
+
+  // Least slack first, which is the longest wait, ties in round-robin order.
+  // Level k holds the pairs with a wait count of 3 - k or more, so a pair
+  // has waited longer than another when some level holds it and not the
+  // other.
   function automatic logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] slack_order(
-      input logic [NUM_PAIRS-1:0][WAIT_W-1:0] waits,
+      input logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] levels,
       input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] turn);
+    logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] longer;
+    longer = '0;
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
-        slack_order[pair][other] = (waits[pair] > waits[other])
-            || ((waits[pair] == waits[other]) && turn[pair][other]);
+        for (int unsigned level = 0; level < SLACK_LEVELS - 1; level++) begin
+          longer[pair][other] = longer[pair][other] || (levels[level][pair] && !levels[level][other]);
+        end
+      end
+    end
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
+        slack_order[pair][other] = longer[pair][other] || (!longer[other][pair] && turn[pair][other]);
       end
     end
   endfunction
@@ -119,23 +137,6 @@ module mln_fill_arbiter
         for (int unsigned third = second + 1; third < NUM_PAIRS; third++) begin
           over_two = over_two || (mask[first] && mask[second] && mask[third]);
         end
-      end
-    end
-  endfunction
-
-  // Issue fields of the pair in onehot, all zero when onehot is empty
-  function automatic mln_rd_issue_t issue_of(input logic [NUM_PAIRS-1:0] onehot,
-                                             input logic [NUM_PAIRS-1:0][SRC_W-1:0] source,
-                                             input mln_rd_req_t [NUM_PAIRS-1:0] choice);
-    mln_rd_issue_t candidate;
-    issue_of = '0;
-    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      candidate      = '0;
-      candidate.id   = {PAIR_W'(pair), source[pair]};
-      candidate.size = choice[pair].size;
-      candidate.addr = choice[pair].addr;
-      if (onehot[pair]) begin
-        issue_of = issue_of | candidate;
       end
     end
   endfunction
@@ -307,19 +308,25 @@ module mln_fill_arbiter
   // Weighted round-robin state
   // ==========================================================================
 
-  // Beside the pointer and the wait counts, flops hold the turn order, the
-  // slack order and the slack levels worked out from them for the next cycle,
-  // so the choice starts from flops with no compare or decode in front.
+  // Beside the pointer and the wait counts, flops hold the order of the
+  // weighted choice and the slack levels for the next cycle, so the choice
+  // starts from flops with no compare in front. The turn order and the
+  // slack order are worked out from the pointer and the levels in a few
+  // gates. Flops for them would load the late choice with each of their
+  // bits.
   localparam logic [NUM_PAIRS-1:0] POINTER_RESET = NUM_PAIRS'(1) << (NUM_PAIRS - 1);
 
   logic [    NUM_PAIRS-1:0]                 pointer_onehot_q;
   logic [      BURST_W-1:0]                 burst_q;
-  logic                                     burst_left_q;
   logic [    NUM_PAIRS-1:0][    WAIT_W-1:0] wait_q;
   logic [    NUM_PAIRS-1:0][    WAIT_W-1:0] wait_d;
-  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] turn_q;
-  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] slack_order_q;
+  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] weighted_order_q;
   logic [SLACK_LEVELS-2:0][ NUM_PAIRS-1:0] slack_level_q;
+  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] current_turn;
+  logic [    NUM_PAIRS-1:0][ NUM_PAIRS-1:0] urgent_order;
+
+  assign current_turn = turn_order(pointer_onehot_q);
+  assign urgent_order = slack_order(slack_level_q, current_turn);
 
   // ==========================================================================
   // Choice among pairs that are not demoted
@@ -329,22 +336,12 @@ module mln_fill_arbiter
   // requesting pairs. Level k of the slack levels holds the pairs with slack
   // k or less, which is a wait count of 3 - k or more.
   function automatic logic [NUM_PAIRS-1:0] normal_choice(
-      input logic [NUM_PAIRS-1:0] mask, input logic [NUM_PAIRS-1:0] at_pointer,
-      input logic keep_pointer, input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] turn,
+      input logic [NUM_PAIRS-1:0] mask, input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] preferred,
       input logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] urgency,
       input logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] levels);
-    logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] preferred;
-    logic [NUM_PAIRS-1:0]                others;
-    logic [NUM_PAIRS-1:0]                weighted;
-    logic                                feasible;
-
-    // A pointer pair with burst left goes first, otherwise the turn order
-    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      for (int unsigned other = 0; other < NUM_PAIRS; other++) begin
-        preferred[pair][other] = (keep_pointer && at_pointer[pair])
-            || (!(keep_pointer && at_pointer[other]) && turn[pair][other]);
-      end
-    end
+    logic [NUM_PAIRS-1:0] others;
+    logic [NUM_PAIRS-1:0] weighted;
+    logic                 feasible;
 
     weighted = first_in_order(mask, preferred);
     others   = mask & ~weighted;
@@ -372,8 +369,7 @@ module mln_fill_arbiter
       for (int unsigned others = 0; others < OTHERS_N; others++) begin
         pattern = NUM_PAIRS'(((others >> pair) << (pair + 1)) | (1 << pair)
                              | (others & ((1 << pair) - 1)));
-        result  = normal_choice(pattern, pointer_onehot_q, burst_left_q, turn_q, slack_order_q,
-                                slack_level_q);
+        result  = normal_choice(pattern, weighted_order_q, urgent_order, slack_level_q);
         choice_table[pair][others] = result[pair];
       end
     end
@@ -396,18 +392,28 @@ module mln_fill_arbiter
   logic [NUM_PAIRS-1:0] demoted_onehot;
   logic [NUM_PAIRS-1:0] choice_onehot;
 
+  // The choice is empty when no pair may be granted, so the free AR
+  // register alone gates the grants. The grant valid then drives only the
+  // pointer, the weighted order and the issue.
   assign grant_valid       = axi_arb_ar_free_i && (any_normal || any_demoted);
-  assign demoted_onehot    = first_in_order(demoted_request, turn_q);
+  assign demoted_onehot    = first_in_order(demoted_request, current_turn);
   assign choice_onehot     = any_normal ? normal_onehot : demoted_onehot;
-  assign grant_pair_onehot = grant_valid ? choice_onehot : '0;
+  assign grant_pair_onehot = axi_arb_ar_free_i ? choice_onehot : '0;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_grant
     assign arb_pair_grant_o[p] = grant_pair_onehot[p] ? pair_source_onehot[p] : '0;
   end
 
+  // The master's AR register takes every pair's offer and the choice, so
+  // the choice reaches only a few flops and not the address bits
   always_comb begin
-    arb_axi_rd_o       = issue_of(choice_onehot, pair_source, pair_choice);
     arb_axi_rd_o.valid = grant_valid;
+    arb_axi_rd_o.pair  = choice_onehot;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      arb_axi_rd_o.offer[pair].kind = pair_source[pair];
+      arb_axi_rd_o.offer[pair].size = pair_choice[pair].size;
+      arb_axi_rd_o.offer[pair].addr = pair_choice[pair].addr;
+    end
   end
 
   // ==========================================================================
@@ -431,10 +437,14 @@ module mln_fill_arbiter
     end
   end
 
-  // Whether the pointer pair has burst left is kept in a flop for the next
-  // cycle, worked out for each pair that can be chosen. The flop takes the
-  // weights of this cycle, so a new weight acts one cycle after it reaches
-  // the arbiter.
+  // The weighted order starts at the pointer pair while it has burst left,
+  // and after it otherwise, so it is the turn order after the pair it ends
+  // with. That pair is worked out for each pair that can be chosen, and the
+  // choice selects one of four. The order takes the weights of this cycle,
+  // so a new weight acts one cycle after it reaches the arbiter.
+  logic [NUM_PAIRS-1:0] last_granted;
+  logic [NUM_PAIRS-1:0] last_idle;
+
   always_comb begin
     left_idle = 1'b0;
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -447,26 +457,34 @@ module mln_fill_arbiter
     end
   end
 
+  always_comb begin
+    last_granted = '0;
+    for (int unsigned chosen = 0; chosen < NUM_PAIRS; chosen++) begin
+      if (choice_onehot[chosen]) begin
+        last_granted = last_granted | (left_granted[chosen] ? pair_before(NUM_PAIRS'(1'b1) << chosen)
+                                                            : NUM_PAIRS'(1'b1) << chosen);
+      end
+    end
+  end
+
+  assign last_idle = left_idle ? pair_before(pointer_onehot_q) : pointer_onehot_q;
+
   // Reset leaves the burst exhausted so the first grant starts at pair 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pointer_onehot_q <= POINTER_RESET;
-      turn_q           <= turn_order(POINTER_RESET);
       burst_q          <= '1;
     end else if (pointer_en) begin
       pointer_onehot_q <= choice_onehot;
-      turn_q           <= turn_order(choice_onehot);
       burst_q          <= burst_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_left_q <= 1'b0;
-    end else if (grant_valid) begin
-      burst_left_q <= (left_granted & choice_onehot) != '0;
+      weighted_order_q <= turn_order(POINTER_RESET);
     end else begin
-      burst_left_q <= left_idle;
+      weighted_order_q <= turn_order(grant_valid ? last_granted : last_idle);
     end
   end
 
@@ -476,13 +494,17 @@ module mln_fill_arbiter
 
   // A pair outside RUN is not waiting, so its count is already zero when the
   // pair clear arrives. As for the flight counts, the counts and the slack
-  // order of the next cycle are worked out with and without a grant.
+  // levels of the next cycle are worked out with and without a grant.
   logic [NUM_PAIRS-1:0][WAIT_W-1:0] wait_granted;
   logic [NUM_PAIRS-1:0][WAIT_W-1:0] wait_idle;
 
+  // A waiting pair is chosen when its normal bit is set, which keeps the
+  // choice between normal and demoted pairs off these paths. A pair that is
+  // not waiting counts zero with or without a grant, so the counts are
+  // selected by the free AR register and not by the grant valid.
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_wait
     always_comb begin
-      if (!normal_request[p] || choice_onehot[p]) begin
+      if (!normal_request[p] || normal_onehot[p]) begin
         wait_granted[p] = '0;
       end else if (wait_q[p] != WAIT_LIMIT) begin
         wait_granted[p] = wait_q[p] + 1'b1;
@@ -493,7 +515,7 @@ module mln_fill_arbiter
     end
   end
 
-  assign wait_d = grant_valid ? wait_granted : wait_idle;
+  assign wait_d = axi_arb_ar_free_i ? wait_granted : wait_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,7 +525,7 @@ module mln_fill_arbiter
     end
   end
 
-  // Slack order and levels of the next cycle
+  // Slack levels of the next cycle
   logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] level_granted;
   logic [SLACK_LEVELS-2:0][NUM_PAIRS-1:0] level_idle;
 
@@ -516,40 +538,12 @@ module mln_fill_arbiter
     end
   end
 
-  // The order after a grant is worked out for each pair that can be chosen,
-  // and the choice only selects one of the four
-  logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] order_granted;
-
-  always_comb begin
-    logic [NUM_PAIRS-1:0][   WAIT_W-1:0] waits;
-    logic [NUM_PAIRS-1:0][NUM_PAIRS-1:0] order;
-    order_granted = '0;
-    for (int unsigned chosen = 0; chosen < NUM_PAIRS; chosen++) begin
-      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-        if (!normal_request[pair] || (pair == chosen)) begin
-          waits[pair] = '0;
-        end else if (wait_q[pair] != WAIT_LIMIT) begin
-          waits[pair] = wait_q[pair] + 1'b1;
-        end else begin
-          waits[pair] = wait_q[pair];
-        end
-      end
-      order = slack_order(waits, turn_order(NUM_PAIRS'(1'b1) << chosen));
-      if (choice_onehot[chosen]) begin
-        order_granted = order_granted | order;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slack_order_q <= turn_order(POINTER_RESET);
       slack_level_q <= '0;
-    end else if (grant_valid) begin
-      slack_order_q <= order_granted;
+    end else if (axi_arb_ar_free_i) begin
       slack_level_q <= level_granted;
     end else begin
-      slack_order_q <= slack_order(wait_idle, turn_q);
       slack_level_q <= level_idle;
     end
   end

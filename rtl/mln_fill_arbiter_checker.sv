@@ -142,9 +142,10 @@ module mln_fill_arbiter_checker
       a_issue_fields :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         arb_pair_grant_o[p][s] |->
-          (arb_axi_rd_o.id == {PAIR_W'(p), AXI_KIND_W'(s)}) &&
-          (arb_axi_rd_o.addr == pair_arb_rd_req_i[p][s].addr) &&
-          (arb_axi_rd_o.size == pair_arb_rd_req_i[p][s].size))
+          (arb_axi_rd_o.pair == NUM_PAIRS'(1 << p)) &&
+          (arb_axi_rd_o.offer[p].kind == AXI_KIND_W'(s)) &&
+          (arb_axi_rd_o.offer[p].addr == pair_arb_rd_req_i[p][s].addr) &&
+          (arb_axi_rd_o.offer[p].size == pair_arb_rd_req_i[p][s].size))
       else $error("issue fields differ from the request of pair %0d source %0d", p, s);
     end
 

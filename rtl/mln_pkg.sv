@@ -310,12 +310,21 @@ package mln_pkg;
     logic [ADDR_W-1:0] addr;
   } mln_rd_req_t;
 
-  // Read chosen by the arbiter for the AR register
+  // Read offered by one pair, from the source chosen inside the pair
   typedef struct packed {
-    logic                valid;
-    logic [AXI_ID_W-1:0] id;
-    mln_size_e           size;
-    logic [ADDR_W-1:0]   addr;
+    logic [AXI_KIND_W-1:0] kind;
+    mln_size_e             size;
+    logic [ADDR_W-1:0]     addr;
+  } mln_rd_offer_t;
+
+  // Reads for the AR register. The choice among the pairs is known late in
+  // the cycle, so the register takes the offer of every pair beside the
+  // one-hot choice, and the chosen read is selected after it. The pair and
+  // the offers are defined only while valid is high.
+  typedef struct packed {
+    logic                          valid;
+    logic          [NUM_PAIRS-1:0] pair;
+    mln_rd_offer_t [NUM_PAIRS-1:0] offer;
   } mln_rd_issue_t;
 
   // R beat routed to its pair

@@ -220,10 +220,20 @@ module mln_arbiter_tb;
     check($sformatf("grant %h, expected %h", grant, expected), grant === expected);
     check("issue valid", issue.valid === model.grant_valid);
     if (model.grant_valid) begin
-      check($sformatf("issue id %h", issue.id),
-            issue.id === {PAIR_W'(model.grant_pair), AXI_KIND_W'(model.grant_source)});
-      check("issue address", issue.addr === req[model.grant_pair][model.grant_source].addr);
-      check("issue size", issue.size === req[model.grant_pair][model.grant_source].size);
+      check($sformatf("issue pair %b, expected pair %0d", issue.pair, model.grant_pair),
+            issue.pair === NUM_PAIRS'(1 << model.grant_pair));
+    end
+
+    // Every requesting pair offers its own choice of source, granted or not
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (model.valid[p][0] || model.valid[p][1] || model.valid[p][2]) begin
+        int s;
+        s = model.source_of(p);
+        check($sformatf("pair %0d offers kind %0d, expected %0d", p, issue.offer[p].kind, s),
+              issue.offer[p].kind === AXI_KIND_W'(s));
+        check($sformatf("pair %0d offer address", p), issue.offer[p].addr === req[p][s].addr);
+        check($sformatf("pair %0d offer size", p), issue.offer[p].size === req[p][s].size);
+      end
     end
     for (int p = 0; p < NUM_PAIRS; p++) begin
       holds_seen += int'(model.requesting(p) && !model.demoted(p) && model.held(p));

@@ -105,6 +105,13 @@ module mln_axi_master_tb;
     logic [XLEN-1:0] value;
   } mln_store_entry_t;
 
+  // Read as the testbench meant it, before it is spread over the offers
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    mln_size_e           size;
+    logic [  ADDR_W-1:0] addr;
+  } mln_issued_read_t;
+
   typedef struct {
     int         pair;
     logic [1:0] resp;
@@ -112,6 +119,7 @@ module mln_axi_master_tb;
   } mln_write_job_t;
 
   // Reads
+  mln_issued_read_t issued;
   bit               id_busy             [ READ_IDS];
   mln_axi_ax_t      expected_ar         [        $];
   mln_read_job_t    read_jobs           [        $];
@@ -179,7 +187,7 @@ module mln_axi_master_tb;
   // Expected channel contents, from the interface rules
   // ==========================================================================
 
-  function automatic mln_axi_ax_t expected_read(mln_rd_issue_t read);
+  function automatic mln_axi_ax_t expected_read(mln_issued_read_t read);
     mln_axi_ax_t ax;
     ax       = '0;
     ax.valid = 1'b1;
@@ -397,9 +405,17 @@ module mln_axi_master_tb;
       b.resp  = write_jobs[0].resp;
     end
 
-    // The arbiter offers a read only while the AR register is free
+    // Every pair offers a read in every cycle, and the arbiter picks one only
+    // while the AR register is free. Offers and pair bits of a cycle without
+    // a read are random, as they are undefined then.
     #(SETTLE_DELAY);
     issue = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      issue.offer[p].kind = AXI_KIND_W'($urandom_range(0, 3));
+      issue.offer[p].size = mln_size_e'($urandom_range(0, 3));
+      issue.offer[p].addr = ADDR_W'({$urandom, $urandom});
+    end
+    issue.pair = NUM_PAIRS'($urandom);
     if (ar_free && $urandom_range(0, 99) < issue_percent) begin
       int free_ids[$];
       for (int id = 0; id < READ_IDS; id++) begin
@@ -407,17 +423,19 @@ module mln_axi_master_tb;
       end
       if (free_ids.size() != 0) begin
         int id;
-        id          = free_ids[$urandom_range(0, free_ids.size()-1)];
-        issue.valid = 1'b1;
-        issue.id    = 4'(id);
+        id        = free_ids[$urandom_range(0, free_ids.size()-1)];
+        issued.id = 4'(id);
         if (id % 4 == 2) begin
-          issue.size = mln_size_e'($urandom_range(0, 3));
-          issue.addr = ADDR_W'({$urandom, $urandom}) & ~ADDR_W'((1 << int'(issue.size)) - 1);
+          issued.size = mln_size_e'($urandom_range(0, 3));
+          issued.addr = ADDR_W'({$urandom, $urandom}) & ~ADDR_W'((1 << int'(issued.size)) - 1);
         end else begin
-          // A fill's AR size is fixed, so the issued size is left random
-          issue.size = mln_size_e'($urandom_range(0, 3));
-          issue.addr = ADDR_W'({$urandom, $urandom}) & ~ADDR_W'(31);
+          // A fill's AR size is fixed, so the offered size is left random
+          issued.size = mln_size_e'($urandom_range(0, 3));
+          issued.addr = ADDR_W'({$urandom, $urandom}) & ~ADDR_W'(31);
         end
+        issue.valid         = 1'b1;
+        issue.pair          = NUM_PAIRS'(1 << (id / 4));
+        issue.offer[id / 4] = '{kind: AXI_KIND_W'(id % 4), size: issued.size, addr: issued.addr};
       end
     end
   endtask
@@ -466,8 +484,8 @@ module mln_axi_master_tb;
     issued_before = issue.valid;
     if (issue.valid) begin
       check("read issued while the AR register is busy", ar_free === 1'b1);
-      expected_ar.push_back(expected_read(issue));
-      id_busy[issue.id] = 1'b1;
+      expected_ar.push_back(expected_read(issued));
+      id_busy[issued.id] = 1'b1;
       reads_issued++;
     end
 

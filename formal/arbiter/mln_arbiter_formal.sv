@@ -96,7 +96,17 @@ module mln_arbiter_formal
 
   // Reads granted and not yet completed, by ID
   logic [READ_IDS-1:0] outstanding_q;
+  logic [AXI_ID_W-1:0] issue_id;
   logic                started_q = 1'b0;
+
+  always_comb begin
+    issue_id = '0;
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (arb_axi_rd.pair[pair]) begin
+        issue_id = {PAIR_W'(pair), arb_axi_rd.offer[pair].kind};
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
@@ -149,7 +159,7 @@ module mln_arbiter_formal
       outstanding_q <= '0;
     end else begin
       for (int unsigned id = 0; id < READ_IDS; id++) begin
-        if (arb_axi_rd.valid && (arb_axi_rd.id == AXI_ID_W'(id))) begin
+        if (arb_axi_rd.valid && (issue_id == AXI_ID_W'(id))) begin
           outstanding_q[id] <= 1'b1;
         end else if (axi_r_i.valid && axi_r_ready && axi_r_i.last && (axi_r_i.id == AXI_ID_W'(id))) begin
           outstanding_q[id] <= 1'b0;
@@ -307,6 +317,7 @@ module mln_arbiter_formal
       assert ((arb_pair_grant & (arb_pair_grant - 1'b1)) == '0);
       assert (!grant_any || axi_arb_ar_free);
       assert (!(axi_arb_ar_free && (grantable != '0)) || grant_any);
+      assert (!arb_axi_rd.valid || (arb_axi_rd.pair == granted));
       for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
         assert (!granted[pair] || pair_arb_run_i[pair]);
         assert (!(grant_any && waiting[pair] && !granted[pair]) || (others_granted_q[pair] < 3'd3));
@@ -362,9 +373,6 @@ module mln_arbiter_formal
       end
       assert ((u_fill_arbiter.pointer_onehot_q != '0) &&
               ((u_fill_arbiter.pointer_onehot_q & (u_fill_arbiter.pointer_onehot_q - 1'b1)) == '0));
-      assert (u_fill_arbiter.turn_q == u_fill_arbiter.turn_order(u_fill_arbiter.pointer_onehot_q));
-      assert (u_fill_arbiter.slack_order_q
-              == u_fill_arbiter.slack_order(u_fill_arbiter.wait_q, u_fill_arbiter.turn_q));
       for (int unsigned level = 0; level < 3; level++) begin
         for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
           assert (u_fill_arbiter.slack_level_q[level][pair]
@@ -373,12 +381,21 @@ module mln_arbiter_formal
       end
       for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
         if (u_fill_arbiter.pointer_onehot_q[pair]) begin
-          assert (u_fill_arbiter.burst_left_q == (u_fill_arbiter.burst_q < weight_prev_q[pair]));
+          if (u_fill_arbiter.burst_q < weight_prev_q[pair]) begin
+            assert (u_fill_arbiter.weighted_order_q
+                    == u_fill_arbiter.turn_order(u_fill_arbiter.pair_before(u_fill_arbiter.pointer_onehot_q)));
+          end else begin
+            assert (u_fill_arbiter.weighted_order_q == u_fill_arbiter.current_turn);
+          end
         end
       end
       assert (aw_owed_q == axi_aw.valid);
       assert (w_owed_q == axi_w.valid);
       assert (ar_from_grant_q == axi_ar.valid);
+      assert (u_axi_master.ar_free_valid_q == u_axi_master.ar_q.valid);
+      assert (!u_axi_master.ar_q.valid ||
+              ((u_axi_master.ar_q.pair != '0) &&
+               ((u_axi_master.ar_q.pair & (u_axi_master.ar_q.pair - 1'b1)) == '0)));
       assert ((u_fill_arbiter.wait_q[0] == 2'd3) + (u_fill_arbiter.wait_q[1] == 2'd3) +
               (u_fill_arbiter.wait_q[2] == 2'd3) + (u_fill_arbiter.wait_q[3] == 2'd3) <= 1);
       assert ((u_fill_arbiter.wait_q[0] >= 2'd2) + (u_fill_arbiter.wait_q[1] >= 2'd2) +
