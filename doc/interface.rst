@@ -1421,13 +1421,14 @@ delay.
 
 The registers sit on APB4 with zero wait states. PREADY is high in each
 access phase outside reset and low while the block is in reset. PPROT is
-accepted and ignored, and so is PSTRB on a read. Reserved bits read zero, and
-writes to them are ignored. A read returns the register values of its
-access-phase cycle. A write changes its register in the cycle after its access
-phase a. The commands ``PAIR_CTRL.RESET``, ``PAIR_CTRL.CLR_COUNTERS`` and
-``RECORD_POP`` act in a+1 like an event of that cycle, so their result shows
-in the registers and on ``irq_error_o`` from a+2, the earliest access phase of
-the next access.
+accepted and ignored, and so is PSTRB on a read. PADDR, PWRITE, PWDATA and
+PSTRB are taken in the setup phase and must hold through the access phase, as
+APB4 requires. Reserved bits read zero, and writes to them are ignored. A read
+returns the register values of its access-phase cycle. A write changes its
+register in the cycle after its access phase a. The commands
+``PAIR_CTRL.RESET``, ``PAIR_CTRL.CLR_COUNTERS`` and ``RECORD_POP`` act in a+1
+like an event of that cycle, so their result shows in the registers and on
+``irq_error_o`` from a+2, the earliest access phase of the next access.
 
 An access ends with PSLVERR, and a write then changes nothing, in these cases:
 

@@ -149,19 +149,34 @@ module mln_apb_regs
   // ==========================================================================
 
   logic                     ready;
+  logic                     setup;
   logic                     access;
+  logic [   APB_ADDR_W-1:0] setup_addr_q;
   logic                     pair_hit;
   logic [       PAIR_W-1:0] pair_sel;
   logic [PAIR_OFFSET_W-1:0] pair_offset;
 
-  // The decode stays on the synchronized reset, which is high in the same
-  // cycles as the ready flop that drives PREADY
-  assign ready = rst_ni;
+  // The decode takes the ready flop that drives PREADY, which is high in the
+  // same cycles as the synchronized reset but drives only a few loads
+  assign ready = reset_regs_ready_i;
 
-  assign access      = apb_psel_i && apb_penable_i && ready;
-  assign pair_hit    = apb_paddr_i[APB_ADDR_W-1-:PAIR_BLOCK_W] == PAIR_BLOCK;
-  assign pair_sel    = apb_paddr_i[PAIR_OFFSET_W+:PAIR_W];
-  assign pair_offset = apb_paddr_i[PAIR_OFFSET_W-1:0];
+  assign setup  = apb_psel_i && !apb_penable_i;
+  assign access = apb_psel_i && apb_penable_i && ready;
+
+  // PADDR, PWRITE, PSTRB and PWDATA hold from the setup phase through the
+  // access phase, so the address is registered in the setup phase and the
+  // access decodes it from flops. The flops take no reset, because a setup
+  // phase in the last reset cycle must still serve an access in the first
+  // cycle after it.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      setup_addr_q <= apb_paddr_i;
+    end
+  end
+
+  assign pair_hit    = setup_addr_q[APB_ADDR_W-1-:PAIR_BLOCK_W] == PAIR_BLOCK;
+  assign pair_sel    = setup_addr_q[PAIR_OFFSET_W+:PAIR_W];
+  assign pair_offset = setup_addr_q[PAIR_OFFSET_W-1:0];
 
   // ==========================================================================
   // Registers
@@ -351,38 +366,16 @@ module mln_apb_regs
     end
   end
 
-  // Address lookup. The word is chosen in the setup phase, while PADDR is
-  // already stable, so PRDATA and PSLVERR start at flops. The flops take no
-  // reset, because a setup phase in the last reset cycle must still select
-  // the word of an access in the first cycle after it.
-  logic [WORD_INDEX_W-1:0] setup_index_q;
-  logic                    setup_in_map_q;
-  logic                    setup_read_q;
+  // Address lookup and access checks, decided in the setup phase like the
+  // address, so PRDATA, PSLVERR and the write enables start at flops
+  logic setup_write_ok_q;
+  logic setup_error_q;
+  logic setup_read_q;
 
   assign word_index  = apb_paddr_i[WORD_INDEX_W+1:2];
   assign word_in_map = (apb_paddr_i[APB_ADDR_W-1:WORD_INDEX_W+2] == '0) && (apb_paddr_i[1:0] == 2'b00);
-
-  always_ff @(posedge clk_i) begin
-    if (apb_psel_i && !apb_penable_i) begin
-      setup_index_q  <= word_index;
-      setup_in_map_q <= word_in_map;
-    end
-  end
-
-  // A read setup phase is followed by its access phase, so the read is known
-  // a cycle ahead. The flag holds while PREADY is low in reset and the
-  // access waits.
-  always_ff @(posedge clk_i) begin
-    if (apb_psel_i && !apb_penable_i) begin
-      setup_read_q <= !apb_pwrite_i && word_in_map;
-    end else if (reset_regs_ready_i || !apb_psel_i) begin
-      setup_read_q <= 1'b0;
-    end
-  end
-
-  assign read_data = word_data[setup_index_q];
-  assign mapped    = setup_in_map_q && word_mapped[setup_index_q];
-  assign writable  = word_writable[setup_index_q];
+  assign mapped      = word_in_map && word_mapped[word_index];
+  assign writable    = word_writable[word_index];
 
   // Field values
   always_comb begin
@@ -399,8 +392,28 @@ module mln_apb_regs
   end
 
   assign strobe_full = apb_pstrb_i == '1;
-  assign write_ok = access && apb_pwrite_i && mapped && writable && strobe_full && legal;
-  assign slave_error = access && !(mapped && (!apb_pwrite_i || (writable && strobe_full && legal)));
+
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      setup_write_ok_q <= apb_pwrite_i && mapped && writable && strobe_full && legal;
+      setup_error_q    <= !(mapped && (!apb_pwrite_i || (writable && strobe_full && legal)));
+    end
+  end
+
+  // A read setup phase is followed by its access phase, so the read is known
+  // a cycle ahead. The flag holds while PREADY is low in reset and the
+  // access waits.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      setup_read_q <= !apb_pwrite_i && word_in_map;
+    end else if (reset_regs_ready_i || !apb_psel_i) begin
+      setup_read_q <= 1'b0;
+    end
+  end
+
+  assign read_data   = word_data[setup_addr_q[WORD_INDEX_W+1:2]];
+  assign write_ok    = access && setup_write_ok_q;
+  assign slave_error = access && setup_error_q;
 
   // ==========================================================================
   // Configuration writes
@@ -413,9 +426,9 @@ module mln_apb_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       device_base_q <= DEVICE_BASE_RESET;
-    end else if (global_write && (apb_paddr_i == REG_DEV_BASE_LO)) begin
+    end else if (global_write && (setup_addr_q == REG_DEV_BASE_LO)) begin
       device_base_q[31:0] <= apb_pwdata_i;
-    end else if (global_write && (apb_paddr_i == REG_DEV_BASE_HI)) begin
+    end else if (global_write && (setup_addr_q == REG_DEV_BASE_HI)) begin
       device_base_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
     end
   end
@@ -423,9 +436,9 @@ module mln_apb_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       device_mask_q <= DEVICE_MASK_RESET;
-    end else if (global_write && (apb_paddr_i == REG_DEV_MASK_LO)) begin
+    end else if (global_write && (setup_addr_q == REG_DEV_MASK_LO)) begin
       device_mask_q[31:0] <= apb_pwdata_i;
-    end else if (global_write && (apb_paddr_i == REG_DEV_MASK_HI)) begin
+    end else if (global_write && (setup_addr_q == REG_DEV_MASK_HI)) begin
       device_mask_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
     end
   end
@@ -435,7 +448,7 @@ module mln_apb_regs
       for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
         weight_q[p] <= WEIGHT_RESET;
       end
-    end else if (global_write && (apb_paddr_i == REG_ARB_WEIGHT)) begin
+    end else if (global_write && (setup_addr_q == REG_ARB_WEIGHT)) begin
       for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
         weight_q[p] <= apb_pwdata_i[4*p+:WEIGHT_W];
       end
@@ -446,7 +459,7 @@ module mln_apb_regs
     if (!rst_ni) begin
       bucket_depth_q  <= BUCKET_DEPTH_RESET;
       refill_period_q <= REFILL_PERIOD_RESET;
-    end else if (global_write && (apb_paddr_i == REG_BUCKET)) begin
+    end else if (global_write && (setup_addr_q == REG_BUCKET)) begin
       bucket_depth_q  <= bucket_write.depth;
       refill_period_q <= bucket_write.refill_period;
     end
@@ -455,7 +468,7 @@ module mln_apb_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_window_q <= RETRY_WINDOW_RESET;
-    end else if (global_write && (apb_paddr_i == REG_RETRY_WINDOW)) begin
+    end else if (global_write && (setup_addr_q == REG_RETRY_WINDOW)) begin
       retry_window_q <= apb_pwdata_i[15:0];
     end
   end
@@ -463,7 +476,7 @@ module mln_apb_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_interval_q <= SCRUB_INTERVAL_RESET;
-    end else if (global_write && (apb_paddr_i == REG_SCRUB_INTERVAL)) begin
+    end else if (global_write && (setup_addr_q == REG_SCRUB_INTERVAL)) begin
       scrub_interval_q <= apb_pwdata_i[15:0];
     end
   end
