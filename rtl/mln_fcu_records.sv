@@ -31,20 +31,17 @@ module mln_fcu_records
   localparam int unsigned PTR_W       = $clog2(RECORD_DEPTH);
   localparam int unsigned LOST_W      = 8;
   localparam int unsigned EVT_COUNT_W = $clog2(EVT_SRC_N + 1);
-
-  // Low bits of a count that take the added amount; the rest take its carry
-  localparam int unsigned LOW_W       = EVT_COUNT_W;
+  localparam int unsigned HIGH_W      = COUNTER_W - EVT_COUNT_W;
   // verilog_format: on
 
   // ==========================================================================
   // Event qualification and ranking
   // ==========================================================================
 
-  // Ranks are kept one-hot, so no adder sits in front of the wide payload
-  // select. The last rank holds the number of events of the cycle.
+  // Ranks are kept one-hot. The last rank holds the number of events of the
+  // cycle.
   logic [EVT_SRC_N-1:0]              event_valid;
   logic [  EVT_SRC_N:0][EVT_SRC_N:0] rank_onehot;
-  logic                              any_event;
 
   assign rank_onehot[0] = (EVT_SRC_N + 1)'(1);
 
@@ -54,14 +51,6 @@ module mln_fcu_records
     assign rank_onehot[s+1] = event_valid[s] ? (rank_onehot[s] << 1) : rank_onehot[s];
   end
 
-  // Raw valid, for the write enables only
-  always_comb begin
-    any_event = 1'b0;
-    for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
-      any_event = any_event || pair_fcu_event_i[s].valid;
-    end
-  end
-
   // ==========================================================================
   // Record queue
   // ==========================================================================
@@ -69,39 +58,26 @@ module mln_fcu_records
   mln_record_t [RECORD_DEPTH-1:0] entry_q;
   logic        [       PTR_W-1:0] head_q;
   logic        [     COUNT_W-1:0] count_q;
+  logic        [RECORD_DEPTH-1:0] tail_q;
+  logic        [RECORD_DEPTH-1:0] used_q;
 
   logic                           pop_en;
   logic        [     COUNT_W-1:0] space;
   logic        [RECORD_DEPTH-1:0] free_rank;
-  logic        [       PTR_W-1:0] tail;
-  logic        [   EVT_SRC_N-1:0] push;
   logic        [ EVT_COUNT_W-1:0] push_total;
   logic        [RECORD_DEPTH-1:0] entry_en;
   mln_record_t [RECORD_DEPTH-1:0] entry_d;
   logic        [       PTR_W-1:0] head_d;
   logic        [     COUNT_W-1:0] count_d;
-  logic                           queue_en;
+  logic        [RECORD_DEPTH-1:0] tail_d;
+  logic        [RECORD_DEPTH-1:0] used_d;
 
   // Pop before push, so a pop frees a place for this cycle's events
   assign pop_en = regs_fcu_pop_i && (count_q != '0);
   assign space  = COUNT_W'(RECORD_DEPTH) - count_q + COUNT_W'(pop_en);
-  assign tail   = head_q + PTR_W'(count_q);
 
-  // Ranks that find a free place
-  always_comb begin
-    for (int unsigned rank = 0; rank < RECORD_DEPTH; rank++) begin
-      free_rank[rank] = COUNT_W'(rank) < space;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
-      push[s] = event_valid[s] && ((rank_onehot[s][RECORD_DEPTH-1:0] & free_rank) != '0);
-    end
-  end
-
-  // As many events as there are free places. The pushes and the next count
-  // are formed for every number of events and selected by the actual one.
+  // As many events as there are free places. The next count is formed for
+  // every number of events and selected by the actual one.
   logic [EVT_SRC_N:0][EVT_COUNT_W-1:0] push_for_total;
   logic [EVT_SRC_N:0][    COUNT_W-1:0] count_for_total;
 
@@ -118,13 +94,68 @@ module mln_fcu_records
     end
   end
 
-  // Write ports. Entry i takes the event whose rank equals its distance from
-  // the tail, which is decoded from flops. Every free place is written while
-  // any event arrives, even one that no event falls on, so the enables do not
-  // wait for the ranks. Free entries are never read.
-  mln_record_t [   EVT_SRC_N-1:0]                   event_record;
-  logic        [RECORD_DEPTH-1:0][RECORD_DEPTH-1:0] offset_onehot;
-  logic        [RECORD_DEPTH-1:0][       PTR_W-1:0] entry_offset;
+  // The tail is kept one-hot and the used entries as a mask, beside the
+  // count, so the free places and the offset of each entry from the tail
+  // come from flops. Entry i lies k places past the tail when tail bit i - k
+  // is set.
+  logic [RECORD_DEPTH-1:0][RECORD_DEPTH-1:0] offset_onehot;
+  logic [RECORD_DEPTH-1:0]                   popped;
+  logic [RECORD_DEPTH-1:0]                   entry_free;
+  logic [RECORD_DEPTH-1:0]                   pushed;
+  logic [RECORD_DEPTH-1:0]                   tail_step;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RECORD_DEPTH; i++) begin
+      for (int unsigned k = 0; k < RECORD_DEPTH; k++) begin
+        offset_onehot[i][k] = tail_q[(i+RECORD_DEPTH-k)%RECORD_DEPTH];
+      end
+    end
+  end
+
+  always_comb begin
+    popped         = '0;
+    popped[head_q] = pop_en;
+    entry_free     = ~used_q | popped;
+  end
+
+  // Ranks that find a free place
+  always_comb begin
+    free_rank = '0;
+    for (int unsigned k = 0; k < RECORD_DEPTH; k++) begin
+      for (int unsigned i = 0; i < RECORD_DEPTH; i++) begin
+        free_rank[k] = free_rank[k] || (offset_onehot[i][k] && entry_free[i]);
+      end
+    end
+  end
+
+  // Offsets that take an event, and the offset of the new tail. Four pushes
+  // bring the tail back to offset 0.
+  always_comb begin
+    for (int unsigned k = 0; k < RECORD_DEPTH; k++) begin
+      pushed[k] = free_rank[k] && ((rank_onehot[EVT_SRC_N] >> (k + 1)) != '0);
+    end
+    tail_step[0] = !pushed[0] || pushed[RECORD_DEPTH-1];
+    for (int unsigned k = 1; k < RECORD_DEPTH; k++) begin
+      tail_step[k] = pushed[k-1] && !pushed[k];
+    end
+  end
+
+  // The popped entry is freed first, so a push can fill it again
+  always_comb begin
+    for (int unsigned i = 0; i < RECORD_DEPTH; i++) begin
+      tail_d[i] = (offset_onehot[i] & tail_step) != '0;
+      used_d[i] = (used_q[i] && !popped[i]) || ((offset_onehot[i] & pushed) != '0);
+    end
+  end
+
+  // Landing stage. The fields of every source are registered with no select
+  // in front, and the entries are written from the stage in the next cycle.
+  // Only the map of which entry takes which source is decoded in the cycle
+  // of the events, to keep the late event valids off the wide payload.
+  mln_record_t [   EVT_SRC_N-1:0]                event_record;
+  mln_record_t [   EVT_SRC_N-1:0]                landing_q;
+  logic        [RECORD_DEPTH-1:0][EVT_SRC_N-1:0] landing_map;
+  logic        [RECORD_DEPTH-1:0][EVT_SRC_N-1:0] landing_map_q;
 
   always_comb begin
     for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
@@ -137,16 +168,36 @@ module mln_fcu_records
     end
   end
 
+  // Entry i takes the event whose rank equals its offset from the tail
+  always_comb begin
+    for (int unsigned i = 0; i < RECORD_DEPTH; i++) begin
+      for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
+        landing_map[i][s] = entry_free[i] && event_valid[s]
+                            && ((rank_onehot[s][RECORD_DEPTH-1:0] & offset_onehot[i]) != '0);
+      end
+    end
+  end
+
+  // The stage is not reset, because it is read only through the map
+  always_ff @(posedge clk_i) begin
+    landing_q <= event_record;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landing_map_q <= '0;
+    end else begin
+      landing_map_q <= landing_map;
+    end
+  end
+
   always_comb begin
     entry_d = '0;
     for (int unsigned i = 0; i < RECORD_DEPTH; i++) begin
-      entry_offset[i]                   = PTR_W'(i) - tail;
-      offset_onehot[i]                  = '0;
-      offset_onehot[i][entry_offset[i]] = 1'b1;
-      entry_en[i]                       = any_event && free_rank[entry_offset[i]];
+      entry_en[i] = landing_map_q[i] != '0;
       for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
-        if (event_valid[s] && ((rank_onehot[s][RECORD_DEPTH-1:0] & offset_onehot[i]) != '0)) begin
-          entry_d[i] = entry_d[i] | event_record[s];
+        if (landing_map_q[i][s]) begin
+          entry_d[i] = entry_d[i] | landing_q[s];
         end
       end
     end
@@ -161,16 +212,38 @@ module mln_fcu_records
     end
   end
 
-  assign head_d   = head_q + PTR_W'(pop_en);
-  assign queue_en = pop_en || (push != '0);
+  // A record written in the last cycle is still in the stage
+  logic        [EVT_SRC_N-1:0] head_map;
+  mln_record_t                 head_record;
 
+  always_comb begin
+    head_map    = landing_map_q[head_q];
+    head_record = '0;
+    for (int unsigned s = 0; s < EVT_SRC_N; s++) begin
+      if (head_map[s]) begin
+        head_record = head_record | landing_q[s];
+      end
+    end
+    if (head_map == '0) begin
+      head_record = entry_q[head_q];
+    end
+  end
+
+  assign head_d = head_q + PTR_W'(pop_en);
+
+  // No enable, because every next value equals the present one in a cycle
+  // without pop or push
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
       count_q <= '0;
-    end else if (queue_en) begin
+      tail_q  <= RECORD_DEPTH'(1);
+      used_q  <= '0;
+    end else begin
       head_q  <= head_d;
       count_q <= count_d;
+      tail_q  <= tail_d;
+      used_q  <= used_d;
     end
   end
 
@@ -178,52 +251,44 @@ module mln_fcu_records
   // Lost record count
   // ==========================================================================
 
-  // Every possible new count is formed from flops, and the number of events
-  // only selects one of them, which keeps the ranking out of the adder.
-  logic [EVT_SRC_N:0]             drop_onehot;
-  logic [EVT_SRC_N:0][  LOST_W:0] lost_sum;
-  logic [EVT_SRC_N:0][LOST_W-1:0] lost_plus;
-  logic [ LOST_W-1:0]             lost_q;
-  logic [ LOST_W-1:0]             lost_d;
-  logic                           lost_en;
+  // The events beyond the free places are registered and added to the count
+  // in the next cycle, while the register view shows the sum. A drop is
+  // still visible in the cycle after its event, and the adder starts at flops.
+  logic [EVT_COUNT_W-1:0] drops;
+  logic [EVT_COUNT_W-1:0] drops_q;
+  logic [     LOST_W-1:0] lost_q;
+  logic [       LOST_W:0] lost_sum;
+  logic [     LOST_W-1:0] lost;
+  logic                   lost_en;
 
-  // Events beyond the free places are lost
   always_comb begin
-    drop_onehot = '0;
-    for (int unsigned drops = 0; drops <= EVT_SRC_N; drops++) begin
-      for (int unsigned total = 0; total <= EVT_SRC_N; total++) begin
-        if (rank_onehot[EVT_SRC_N][total] &&
-            ((drops == 0) ? (total <= 32'(space)) : (total == drops + 32'(space)))) begin
-          drop_onehot[drops] = 1'b1;
-        end
+    drops = '0;
+    for (int unsigned total = 0; total <= EVT_SRC_N; total++) begin
+      if (rank_onehot[EVT_SRC_N][total] && (total > 32'(space))) begin
+        drops = drops | EVT_COUNT_W'(total - 32'(space));
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned drops = 0; drops <= EVT_SRC_N; drops++) begin
-      lost_sum[drops]  = {1'b0, lost_q} + (LOST_W + 1)'(drops);
-      lost_plus[drops] = lost_sum[drops][LOST_W] ? '1 : lost_sum[drops][LOST_W-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_q <= '0;
+    end else begin
+      drops_q <= drops;
     end
   end
 
-  // A clear and a drop in one cycle: the clear goes first
-  always_comb begin
-    lost_d = '0;
-    for (int unsigned drops = 0; drops <= EVT_SRC_N; drops++) begin
-      if (drop_onehot[drops]) begin
-        lost_d = lost_d | (regs_fcu_clear_i ? LOST_W'(drops) : lost_plus[drops]);
-      end
-    end
-  end
+  assign lost_sum = {1'b0, lost_q} + (LOST_W + 1)'(drops_q);
+  assign lost     = lost_sum[LOST_W] ? '1 : lost_sum[LOST_W-1:0];
 
-  assign lost_en = regs_fcu_clear_i || !drop_onehot[0];
+  // A clear restarts from the drops of its cycle
+  assign lost_en  = regs_fcu_clear_i || (drops_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= '0;
     end else if (lost_en) begin
-      lost_q <= lost_d;
+      lost_q <= regs_fcu_clear_i ? '0 : lost;
     end
   end
 
@@ -235,13 +300,21 @@ module mln_fcu_records
 
   assign counter_value[EVT_NONE] = '0;
 
+  // Each counter is kept as low bits, their carry and high bits. The hits of
+  // a cycle go into the low bits at once and the carry reaches the high bits
+  // one cycle later, so the late hits meet a 3-bit adder only. The register
+  // view adds the carry still held, and a hit is visible in the cycle after
+  // it. A full counter holds, and its own flop marks it.
   for (genvar t = 1; t < EVT_TYPES; t++) begin : g_counter
     logic [EVT_COUNT_W-1:0] hits;
-    logic [  COUNTER_W-1:0] value_q;
-    logic [        LOW_W:0] low_sum;
-    logic [  COUNTER_W-1:0] sum;
-    logic [  COUNTER_W-1:0] value_d;
-    logic                   value_en;
+    logic [EVT_COUNT_W-1:0] low_q;
+    logic                   carry_q;
+    logic [     HIGH_W-1:0] high_q;
+    logic                   full_q;
+    logic [  EVT_COUNT_W:0] low_sum;
+    logic                   high_ends_full;
+    logic                   low_en;
+    logic                   high_en;
 
     always_comb begin
       hits = '0;
@@ -250,32 +323,36 @@ module mln_fcu_records
       end
     end
 
-    // Split add, so the high increment depends on flops alone and the clear
-    // selects the hits at the end instead of entering the adder
-    assign low_sum = {1'b0, value_q[LOW_W-1:0]} + (LOW_W + 1)'(hits);
+    assign low_sum = {1'b0, low_q} + {1'b0, hits};
 
-    always_comb begin
-      if (!low_sum[LOW_W]) begin
-        sum = {value_q[COUNTER_W-1:LOW_W], low_sum[LOW_W-1:0]};
-      end else if (value_q[COUNTER_W-1:LOW_W] == '1) begin
-        sum = '1;
-      end else begin
-        sum = {value_q[COUNTER_W-1:LOW_W] + 1'b1, low_sum[LOW_W-1:0]};
-      end
-    end
+    // High bits that are all ones once the carry held is added
+    assign high_ends_full = carry_q ? (high_q == {{(HIGH_W - 1) {1'b1}}, 1'b0}) : (high_q == '1);
 
-    assign value_d  = regs_fcu_clear_i ? COUNTER_W'(hits) : sum;
-    assign value_en = regs_fcu_clear_i || (hits != '0);
+    // A clear restarts from the hits of its cycle
+    assign low_en = regs_fcu_clear_i || !full_q;
+    assign high_en = regs_fcu_clear_i || (carry_q && (high_q != '1));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        value_q <= '0;
-      end else if (value_en) begin
-        value_q <= value_d;
+        low_q   <= '0;
+        carry_q <= 1'b0;
+        full_q  <= 1'b0;
+      end else if (low_en) begin
+        low_q   <= regs_fcu_clear_i ? hits : low_sum[EVT_COUNT_W-1:0];
+        carry_q <= !regs_fcu_clear_i && low_sum[EVT_COUNT_W];
+        full_q  <= !regs_fcu_clear_i && low_sum[EVT_COUNT_W] && high_ends_full;
       end
     end
 
-    assign counter_value[t] = value_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        high_q <= '0;
+      end else if (high_en) begin
+        high_q <= regs_fcu_clear_i ? '0 : high_q + 1'b1;
+      end
+    end
+
+    assign counter_value[t] = full_q ? '1 : {high_q + HIGH_W'(carry_q), low_q};
   end
 
   // ==========================================================================
@@ -294,9 +371,9 @@ module mln_fcu_records
     end
   end
 
-  assign fcu_regs_head_o    = (count_q != '0) ? entry_q[head_q] : '0;
+  assign fcu_regs_head_o    = (count_q != '0) ? head_record : '0;
   assign fcu_regs_count_o   = count_q;
-  assign fcu_regs_lost_o    = lost_q;
+  assign fcu_regs_lost_o    = lost;
   assign fcu_regs_counter_o = counter_value;
   assign fcu_irq_error_o    = irq_error_q;
 
