@@ -57,7 +57,8 @@ module mln_icache
   logic                                                       lookup_open;
   logic                                                       pipe_open;
   logic                                                       fetch_open;
-  logic                                                       pipe_busy;
+  logic                                                       lookup_read;
+  logic                                                       scrub_offer;
   logic                                                       write_go;
   logic                    [ FILL_SLOTS-1:0]                  slot_write_pick;
   logic                    [ FILL_SLOTS-1:0]                  slot_write_go;
@@ -94,6 +95,7 @@ module mln_icache
   logic                                                       probe_valid_q;
   logic                                                       probe_valid_next;
   logic                                                       probe_pick_q;
+  logic                                                       probe_set_pick_q;
   logic                    [     LINE_W-1:0]                  probe_line_q;
 
   // Pipeline
@@ -176,7 +178,6 @@ module mln_icache
   logic                    [ FILL_SLOTS-1:0]                  slot_busy;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_valid_upd;
   mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_upd_q;
-  mln_icache_valid_upd_t   [ FILL_SLOTS-1:0]                  fill_upd_copy_q;
 
   // Scrub check
   logic                    [      SET_W-1:0]                  scrub_f2_set;
@@ -249,10 +250,6 @@ module mln_icache
   assign replay_go      = pipe_open && !probe_valid_q && replay_issue_valid;
   assign fetch_open     = pipe_open && !probe_valid_q && replay_accept_ok;
   assign fetch_go       = icache_core_ready_o && core_icache_req_i.valid;
-  assign pipe_busy      = probe_go || replay_go || fetch_go;
-  assign scrub_unforced = array_free && scrub_valid && !scrub_icache_req_i.forced && !pipe_busy;
-  assign scrub_go       = scrub_forced_read || scrub_unforced;
-  assign scrub_ack      = scrub_forced || scrub_unforced;
   assign scrub_row      = scrub_held_q ? scrub_held_row_q : scrub_icache_req_i.row;
 
   // Lookup reads of the arrays leave out the kill, which arrives late through
@@ -261,6 +258,16 @@ module mln_icache
   assign replay_read    = lookup_open && !probe_valid_q && replay_issue_valid;
   assign fetch_room     = lookup_open && !probe_valid_q && replay_accept_ok;
   assign fetch_read     = fetch_room && !ctrl_icache_block_i && core_icache_req_i.valid;
+  assign lookup_read    = probe_read || replay_read || fetch_read;
+
+  // An unforced scrub read goes when no lookup goes, which is a lookup read
+  // outside a kill cycle. It is formed from the reads and the kill, and the
+  // array enables below are reduced from it by hand, so neither waits for
+  // the go signals of the pipeline and their buffer trees.
+  assign scrub_offer    = array_free && scrub_valid && !scrub_icache_req_i.forced;
+  assign scrub_unforced = scrub_offer && (kill || !lookup_read);
+  assign scrub_go       = scrub_forced_read || scrub_unforced;
+  assign scrub_ack      = scrub_forced || scrub_unforced;
 
   // Slots filling the same way in different sets share its macros, so the row
   // that has waited goes first, else slot 0. The pick comes from flops, and
@@ -308,8 +315,10 @@ module mln_icache
     end
   end
 
-  assign data_read = fetch_read || replay_read || scrub_go;
-  assign tag_read  = fetch_read || replay_read || probe_read || scrub_go;
+  // A probe reads only the tags
+  assign data_read = fetch_read || replay_read || scrub_forced_read
+      || (scrub_offer && (kill || !probe_read));
+  assign tag_read  = lookup_read || scrub_forced_read || scrub_offer;
   assign array_row = scrub_go ? scrub_row : row_of(pipe_f1_addr);
   assign array_set = array_row[ROW_IDX_W-1:1];
 
@@ -441,52 +450,67 @@ module mln_icache
     end
   end
 
-  // The set reads take the pending updates from copies, so their compares
-  // do not wait for the buffer trees of the 128-set decode
+  // The F2 and F3 checks take the pending clears from copies, so their
+  // compares do not wait for the buffer trees of the 128-set decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_upd_copy_q <= '0;
       scrub_upd_copy_q <= '0;
-      fill_upd_copy_q  <= '0;
     end else begin
       valid_upd_copy_q <= valid_upd_next;
       scrub_upd_copy_q <= scrub_upd_next;
-      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        fill_upd_copy_q[s]       <= fill_valid_upd[s];
-        fill_upd_copy_q[s].valid <= fill_valid_upd[s].valid && !ctrl_icache_clear_i;
-      end
     end
   end
 
   // Array clear
   // The pair clear drives every unit of the pair, so the valid and PLRU bits
-  // take it from a flop of their own and are cleared one cycle later. The
+  // take it from flops of their own and are cleared one cycle later. The
   // clear leaves every fill slot idle, so no line completes in that cycle,
-  // and the set reads below take the pending clear into account.
-  logic clear_arrays_q;
+  // and the set reads below take the pending clear into account. The arrays
+  // have one copy of the clear flop for every eight sets, and the set reads
+  // one more, because a single flop would drive over a thousand loads.
+  localparam int unsigned CLEAR_COPIES   = 16;
+  localparam int unsigned SETS_PER_CLEAR = CACHE_SETS / CLEAR_COPIES;
+
+  logic [CLEAR_COPIES-1:0] clear_arrays_q;
+  logic                    clear_reads_q;
+  logic [      PLRU_W-1:0] plru_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) clear_arrays_q <= 1'b0;
-    else clear_arrays_q <= ctrl_icache_clear_i;
+    if (!rst_ni) begin
+      clear_arrays_q <= '0;
+      clear_reads_q  <= 1'b0;
+    end else begin
+      clear_arrays_q <= {CLEAR_COPIES{ctrl_icache_clear_i}};
+      clear_reads_q  <= ctrl_icache_clear_i;
+    end
   end
 
+  assign plru_write = clear_reads_q ? '0 : plru_upd_q.bits;
+
   logic [CACHE_SETS-1:0]                 valid_en;
+  logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_read;
   logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_next;
   logic [CACHE_SETS-1:0]                 plru_en;
 
-  // A fill finishing its line wins over a clear of the same way
+  // A fill finishing its line wins over a clear of the same way. Each set
+  // is also read out with its registered updates applied, which is what the
+  // set reads below take.
   always_comb begin
     for (int unsigned i = 0; i < CACHE_SETS; i++) begin
+      logic                  clear;
       logic [CACHE_WAYS-1:0] clear_ways;
       logic [CACHE_WAYS-1:0] set_ways;
+      clear      = clear_arrays_q[i/SETS_PER_CLEAR];
       clear_ways = upd_ways(valid_upd_q, SET_W'(i)) | upd_ways(scrub_upd_q, SET_W'(i));
       set_ways   = '0;
       for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
         set_ways |= upd_ways(fill_upd_q[s], SET_W'(i));
       end
-      valid_en[i] = clear_arrays_q || (|clear_ways) || (|set_ways);
-      valid_next[i] = (clear_arrays_q ? '0 : (valid_q[i] & ~clear_ways)) | set_ways;
-      plru_en[i] = clear_arrays_q || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
+      valid_read[i] = (valid_q[i] & ~clear_ways) | set_ways;
+      valid_en[i] = clear || (|clear_ways) || (|set_ways);
+      valid_next[i] = clear ? set_ways : valid_read[i];
+      plru_en[i] = clear || (plru_upd_q.valid && plru_upd_q.set == SET_W'(i));
     end
   end
 
@@ -497,7 +521,7 @@ module mln_icache
     end else begin
       for (int unsigned i = 0; i < CACHE_SETS; i++) begin
         if (valid_en[i]) valid_q[i] <= valid_next[i];
-        if (plru_en[i]) plru_q[i] <= clear_arrays_q ? '0 : plru_upd_q.bits;
+        if (plru_en[i]) plru_q[i] <= plru_write;
       end
     end
   end
@@ -505,27 +529,25 @@ module mln_icache
   // Set reads
   // A set is read with the registered updates and a pending clear taken as
   // written, since they reach the arrays only at the end of the cycle. The
+  // updates are applied to every set ahead of the 128-set mux, so the mux
+  // is the last step behind the core's address, which comes late. The
   // lookup reads its valid bits in F1, so the F2 hit compare starts from
   // flops, and the updates decided while it is in F2 and F3 are applied from
-  // their registers there. The core's address comes late, so the set of a
-  // waiting probe or replay is read apart and the result is chosen last. A
-  // row write never shares a cycle with an F1 read, so no fill completes in
-  // the F1 cycle. The pair clear itself kills the lookup.
+  // their registers there. The set of a waiting probe or replay is read
+  // apart and the result is chosen last. A row write never shares a cycle
+  // with an F1 read, so no fill completes in the F1 cycle. The pair clear
+  // itself kills the lookup.
   logic [1:0][     SET_W-1:0] f1_sets;
   logic [1:0][CACHE_WAYS-1:0] f1_reads;
 
   always_comb begin
     f1_sets[0] = set_of(core_icache_req_i.addr);
-    f1_sets[1] = probe_valid_q ? line_set(probe_line_q) : set_of(replay_issue_addr);
+    f1_sets[1] = probe_set_pick_q ? line_set(probe_line_q) : set_of(replay_issue_addr);
     for (int unsigned k = 0; k < 2; k++) begin
-      f1_reads[k] = valid_q[f1_sets[k]] & ~upd_ways(valid_upd_copy_q, f1_sets[k]);
-      f1_reads[k] &= ~upd_ways(scrub_upd_copy_q, f1_sets[k]);
-      for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-        f1_reads[k] |= upd_ways(fill_upd_copy_q[s], f1_sets[k]);
-      end
+      f1_reads[k] = valid_read[f1_sets[k]];
     end
     pipe_f1_valid = (probe_pick_q || replay_issue_pick) ? f1_reads[1] : f1_reads[0];
-    if (clear_arrays_q) pipe_f1_valid = '0;
+    if (clear_reads_q) pipe_f1_valid = '0;
   end
 
   always_comb begin
@@ -545,16 +567,11 @@ module mln_icache
   logic [CACHE_WAYS-1:0] scrub_f3_valid_q;
 
   always_comb begin
-    logic [CACHE_WAYS-1:0] set_ways;
-    set_ways = '0;
+    scrub_f2_valid_next = valid_read[scrub_f2_set];
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
-      set_ways |= upd_ways(fill_upd_copy_q[s], scrub_f2_set);
-      set_ways |= upd_ways(fill_valid_upd[s], scrub_f2_set);
+      scrub_f2_valid_next |= upd_ways(fill_valid_upd[s], scrub_f2_set);
     end
-    scrub_f2_valid_next = valid_q[scrub_f2_set] & ~upd_ways(valid_upd_copy_q, scrub_f2_set);
-    scrub_f2_valid_next &= ~upd_ways(scrub_upd_copy_q, scrub_f2_set);
-    scrub_f2_valid_next |= set_ways;
-    if (ctrl_icache_clear_i || clear_arrays_q) scrub_f2_valid_next = '0;
+    if (ctrl_icache_clear_i || clear_reads_q) scrub_f2_valid_next = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,14 +602,17 @@ module mln_icache
     else if (probe_go) probe_valid_next = 1'b0;
   end
 
-  // The copy selects the F1 address
+  // One copy selects the F1 address and another the set that the waiting
+  // lookup reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_valid_q <= 1'b0;
-      probe_pick_q  <= 1'b0;
+      probe_valid_q    <= 1'b0;
+      probe_pick_q     <= 1'b0;
+      probe_set_pick_q <= 1'b0;
     end else begin
-      probe_valid_q <= probe_valid_next;
-      probe_pick_q  <= probe_valid_next;
+      probe_valid_q    <= probe_valid_next;
+      probe_pick_q     <= probe_valid_next;
+      probe_set_pick_q <= probe_valid_next;
     end
   end
 

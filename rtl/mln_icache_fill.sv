@@ -29,7 +29,10 @@ module mln_icache_fill
   // ==========================================================================
 
   mln_icache_slot_state_e                  state_q;
+  mln_icache_slot_state_e                  state;
   mln_icache_slot_state_e                  state_next;
+  logic                                    grant_q;
+  logic                                    grant_ready_q;
   logic                   [    LINE_W-1:0] line_q;
   logic                                    half_q;
   logic                   [     WAY_W-1:0] way_q;
@@ -46,7 +49,6 @@ module mln_icache_fill
   logic                                    tag_parity;
 
   logic                                    alloc_take;
-  logic                                    grant_take;
   logic                                    beat_take;
   logic                                    beat_last;
   logic                                    row_done;
@@ -54,9 +56,8 @@ module mln_icache_fill
   logic                                    write_sel;
   logic                                    row_written;
 
-  assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state_q == SLOT_IDLE);
-  assign grant_take  = grant_i && (state_q == SLOT_REQ) && !clear_i;
-  assign beat_take   = beat_i.valid && (state_q == SLOT_FILL);
+  assign alloc_take  = alloc_i.valid && (alloc_i.slot == SLOT_W'(SLOT)) && (state == SLOT_IDLE);
+  assign beat_take   = beat_i.valid && (state == SLOT_FILL);
   assign beat_last   = beat_take && (beat_count_q == BEAT_CNT_W'(FILL_BEATS - 1));
   assign row_done    = beat_take && beat_count_q[0] && !beat_i.error && !error_q;
   assign done_row    = beat_count_q[1];
@@ -65,16 +66,37 @@ module mln_icache_fill
 
   assign error_first_o = beat_take && beat_i.error && !error_q;
 
+  if (2'(SLOT_FILL) != 2'b11) begin : g_state_code_check
+    $error("mln_icache_fill: the grant step needs FILL as 11");
+  end
+
   // ==========================================================================
   // Slot sequence
   // ==========================================================================
 
-  // The allocation comes without the kill, so a flush keeps an idle slot here.
-  // The grant arrives late in the cycle and only selects the last mux. A grant
-  // in the flush cycle still issues the read, and its beats must be taken.
+  // Grant step
+  // The grant arrives late in the cycle and is registered as it comes. The
+  // slot state is the state flops with FILL, which is all ones, ORed in when
+  // the grant of the last cycle met the slot in REQ without a clear. This
+  // keeps every gate off the grant, whose window between setup and hold is
+  // narrow in the unit layout. A grant in the flush cycle still issues the
+  // read, and its beats must be taken.
+  assign state = mln_icache_slot_state_e'(2'(state_q) | {2{grant_q && grant_ready_q}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q       <= 1'b0;
+      grant_ready_q <= 1'b0;
+    end else begin
+      grant_q       <= grant_i;
+      grant_ready_q <= (state == SLOT_REQ) && !clear_i;
+    end
+  end
+
+  // The allocation comes without the kill, so a flush keeps an idle slot here
   always_comb begin
-    state_next = state_q;
-    case (state_q)
+    state_next = state;
+    case (state)
       SLOT_IDLE: begin
         if (alloc_take && !flush_i) state_next = SLOT_REQ;
       end
@@ -91,18 +113,20 @@ module mln_icache_fill
       default: state_next = SLOT_IDLE;
     endcase
     if (clear_i) state_next = SLOT_IDLE;
-    if (grant_take) state_next = SLOT_FILL;
   end
 
+  // The error flag and the beat count are read only while the slot fills,
+  // so they clear in every idle cycle instead of on the allocation, which
+  // keeps the F3 decision off these flops
   always_comb begin
     error_next = error_q;
-    if (alloc_take) error_next = 1'b0;
+    if (state == SLOT_IDLE) error_next = 1'b0;
     else if (error_first_o) error_next = 1'b1;
   end
 
   always_comb begin
     beat_count_next = beat_count_q;
-    if (alloc_take) beat_count_next = '0;
+    if (state == SLOT_IDLE) beat_count_next = '0;
     else if (beat_take) beat_count_next = beat_count_q + 1'b1;
   end
 
@@ -141,7 +165,7 @@ module mln_icache_fill
       half_q <= 1'b0;
       way_q  <= '0;
       cls_q  <= RD_CLASS_DEMAND;
-    end else if (state_q == SLOT_IDLE) begin
+    end else if (state == SLOT_IDLE) begin
       line_q <= alloc_i.line;
       half_q <= alloc_i.half;
       way_q  <= alloc_i.way;
@@ -162,13 +186,13 @@ module mln_icache_fill
     localparam int unsigned ROW = r;
 
     always_ff @(posedge clk_i) begin
-      if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW)) begin
+      if (state == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW)) begin
         first_data_q[r] <= beat_i.data;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (state_q == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW + 1)) begin
+      if (state == SLOT_FILL && beat_count_q == BEAT_CNT_W'(2 * ROW + 1)) begin
         second_data_q[r] <= beat_i.data;
       end
     end
@@ -183,19 +207,24 @@ module mln_icache_fill
   // Copies for the write data
   // The wide data muxes of the slot and of the ways are selected by copies
   // of the row state, so the flops that schedule the write and address the
-  // macros keep a small load. The row select has one copy for each word.
-  logic                   [ROW_WORDS-1:0] data_row_q;
-  mln_icache_write_copy_t                 write_copy_q;
+  // macros keep a small load. The row select has one copy for each 16 bits
+  // of a word, which drives its mux cells with no buffer tree in front of
+  // the encoders.
+  localparam int unsigned ROW_PIECES = 4;
+  localparam int unsigned PIECE_W    = XLEN / ROW_PIECES;
+
+  logic                   [ROW_WORDS-1:0][ROW_PIECES-1:0] data_row_q;
+  mln_icache_write_copy_t                                 write_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_row_q   <= '1;
       write_copy_q <= '0;
     end else begin
-      data_row_q          <= {ROW_WORDS{!row_pending_next[0]}};
+      data_row_q          <= '{default: {ROW_PIECES{!row_pending_next[0]}}};
       write_copy_q.valid  <= |row_pending_next;
       write_copy_q.waited <= |(row_pending_q & row_pending_next);
-      if (state_q == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
+      if (state == SLOT_IDLE) write_copy_q.way <= alloc_i.way;
     end
   end
 
@@ -210,8 +239,13 @@ module mln_icache_fill
 
     logic [XLEN-1:0] word;
 
-    assign word = BEAT == 0 ? first_data_q[data_row_q[k]][PART*XLEN+:XLEN] :
-        second_data_q[data_row_q[k]][PART*XLEN+:XLEN];
+    for (genvar q = 0; q < ROW_PIECES; q++) begin : g_piece
+      localparam int unsigned LOW = PART * XLEN + q * PIECE_W;
+
+      assign word[q*PIECE_W+:PIECE_W] = BEAT == 0 ?
+          first_data_q[data_row_q[k][q]][LOW+:PIECE_W] :
+          second_data_q[data_row_q[k][q]][LOW+:PIECE_W];
+    end
 
     mln_secded_enc u_secded_enc (
         .data_i(word),
@@ -230,7 +264,7 @@ module mln_icache_fill
 
   always_comb begin
     rd_req_o       = '0;
-    rd_req_o.valid = (state_q == SLOT_REQ);
+    rd_req_o.valid = (state == SLOT_REQ);
     rd_req_o.cls   = cls_q;
     rd_req_o.size  = SIZE_8;
     rd_req_o.addr  = {line_q, half_q, {HALF_OFFSET{1'b0}}};
@@ -238,7 +272,7 @@ module mln_icache_fill
 
   always_comb begin
     status_o            = '0;
-    status_o.state      = state_q;
+    status_o.state      = state;
     status_o.line       = line_q;
     status_o.half       = half_q;
     status_o.way        = way_q;
@@ -260,6 +294,6 @@ module mln_icache_fill
 
   assign write_copy_o = write_copy_q;
 
-  assign busy_o = (state_q == SLOT_FILL);
+  assign busy_o = (state == SLOT_FILL);
 
 endmodule

@@ -38,11 +38,12 @@ package mln_icache_pkg;
     OP_PROBE = 2'd2
   } mln_icache_op_e;
 
+  // Gray code, with FILL all ones for the grant step of the fill slot
   typedef enum logic [1:0] {
-    SLOT_IDLE   = 2'd0,
-    SLOT_REQ    = 2'd1,
-    SLOT_FILL   = 2'd2,
-    SLOT_LINGER = 2'd3
+    SLOT_IDLE   = 2'b00,
+    SLOT_REQ    = 2'b01,
+    SLOT_FILL   = 2'b11,
+    SLOT_LINGER = 2'b10
   } mln_icache_slot_state_e;
 
   // What the oldest unanswered fetch waits for

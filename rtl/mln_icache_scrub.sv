@@ -233,6 +233,19 @@ module mln_icache_scrub
   logic [CACHE_WAYS-1:0]                                  head_rest;
   logic                                                   head_done;
 
+  // Lowest flagged way
+  function automatic logic [WAY_W-1:0] first_way(input logic [CACHE_WAYS-1:0] ways);
+    logic found;
+    first_way = '0;
+    found     = 1'b0;
+    for (int unsigned w = 0; w < CACHE_WAYS; w++) begin
+      if (ways[w] && !found) begin
+        first_way = WAY_W'(w);
+        found     = 1'b1;
+      end
+    end
+  endfunction
+
   // Head control
   always_comb begin
     head_tag  = f4_finding_q.tag;
@@ -252,26 +265,32 @@ module mln_icache_scrub
   assign push       = f4_valid_q && (queued_q || !head_done);
   assign count_kept = pop ? count_q - 1'b1 : count_q;
 
-  always_comb begin
-    logic found;
-    head_way = '0;
-    found    = 1'b0;
-    for (int unsigned w = 0; w < CACHE_WAYS; w++) begin
-      if (head_ways[w] && !found) begin
-        head_way = WAY_W'(w);
-        found    = 1'b1;
-      end
-    end
-  end
+  assign head_way = first_way(head_ways);
 
   // Head fields
   // The wide fields are selected by copies of the head pointer and the
-  // queued flag, so the control flops above keep a small load.
+  // queued flag, so the control flops above keep a small load. Each entry
+  // and the F4 finding first pick the syndrome and tag of their own first
+  // flagged way, from their own flops, so the head way only labels the
+  // event and selects no wide field.
   logic [FIND_DEPTH-1:0]                  read_copy_q;
   logic                                   queued_copy_q;
+  logic [FIND_DEPTH-1:0][ECC_CHECK_W-1:0] entry_first_syndrome;
+  logic [FIND_DEPTH-1:0][      TAG_W-1:0] entry_first_tag;
+  logic [ECC_CHECK_W-1:0]                 f4_first_syndrome;
+  logic [      TAG_W-1:0]                 f4_first_tag;
   logic [ ROW_IDX_W-1:0]                  head_row;
-  logic [CACHE_WAYS-1:0][ECC_CHECK_W-1:0] head_syndrome;
-  logic [CACHE_WAYS-1:0][      TAG_W-1:0] head_tags;
+  logic [ECC_CHECK_W-1:0]                 head_syndrome;
+  logic [      TAG_W-1:0]                 head_tag_word;
+
+  always_comb begin
+    for (int unsigned i = 0; i < FIND_DEPTH; i++) begin
+      entry_first_syndrome[i] = entry_syndrome_q[i][first_way(entry_ways_q[i])];
+      entry_first_tag[i]      = entry_tags_q[i][first_way(entry_ways_q[i])];
+    end
+    f4_first_syndrome = f4_finding_q.syndrome[first_way(f4_finding_q.ways)];
+    f4_first_tag      = f4_finding_q.tags[first_way(f4_finding_q.ways)];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,13 +304,13 @@ module mln_icache_scrub
 
   always_comb begin
     head_row      = f4_finding_q.row;
-    head_syndrome = f4_finding_q.syndrome;
-    head_tags     = f4_finding_q.tags;
+    head_syndrome = f4_first_syndrome;
+    head_tag_word = f4_first_tag;
     for (int unsigned i = 0; i < FIND_DEPTH; i++) begin
       if (queued_copy_q && read_copy_q[i]) begin
         head_row      = entry_row_q[i];
-        head_syndrome = entry_syndrome_q[i];
-        head_tags     = entry_tags_q[i];
+        head_syndrome = entry_first_syndrome[i];
+        head_tag_word = entry_first_tag[i];
       end
     end
   end
@@ -307,9 +326,9 @@ module mln_icache_scrub
       event_o.addr     = {{TAG_W{1'b0}}, head_row, {HALF_OFFSET{1'b0}}};
     end else begin
       event_o.kind     = EVT_SCRUB_DATA;
-      event_o.syndrome = head_syndrome[head_way];
+      event_o.syndrome = head_syndrome;
       event_o.way      = head_way;
-      event_o.addr     = {head_tags[head_way], head_row, {HALF_OFFSET{1'b0}}};
+      event_o.addr     = {head_tag_word, head_row, {HALF_OFFSET{1'b0}}};
     end
     if (!head_valid) event_o = '0;
   end
