@@ -70,15 +70,27 @@ module mln_lockstep_cmp
     main_d.outputs      = core_cmp_main_i;
   end
 
+  // The fence and the clear empty the line through its run, accept and
+  // valid bits only. A payload is compared only with its valid bit set, so
+  // the wide payload keeps shifting and stays off the clear's tree.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      main_q <= '0;
-    end else if (ctrl_cmp_fence_i || ctrl_cmp_clear_i) begin
       main_q <= '0;
     end else begin
       main_q[0] <= main_d;
       for (int unsigned stage = 1; stage < SKEW_CYCLES; stage++) begin
         main_q[stage] <= main_q[stage-1];
+      end
+
+      if (ctrl_cmp_fence_i || ctrl_cmp_clear_i) begin
+        for (int unsigned stage = 0; stage < SKEW_CYCLES; stage++) begin
+          main_q[stage].run                     <= 1'b0;
+          main_q[stage].fetch_accept            <= 1'b0;
+          main_q[stage].data_accept             <= 1'b0;
+          main_q[stage].outputs.fetch_req.valid <= 1'b0;
+          main_q[stage].outputs.data_req.valid  <= 1'b0;
+          main_q[stage].outputs.retire.valid    <= 1'b0;
+        end
       end
     end
   end
@@ -127,13 +139,20 @@ module mln_lockstep_cmp
     result_d.retire       = shadow.retire;
   end
 
+  // The mask and the record are read only with their valid bits set, so
+  // only the valid and accept bits are cleared
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_q <= '0;
-    end else if (ctrl_cmp_fence_i || ctrl_cmp_clear_i) begin
-      result_q <= '0;
     end else begin
       result_q <= result_d;
+
+      if (ctrl_cmp_fence_i || ctrl_cmp_clear_i) begin
+        result_q.valid        <= 1'b0;
+        result_q.fetch_accept <= 1'b0;
+        result_q.data_accept  <= 1'b0;
+        result_q.retire.valid <= 1'b0;
+      end
     end
   end
 
