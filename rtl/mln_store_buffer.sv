@@ -69,7 +69,9 @@ module mln_store_buffer
   logic          [SB_PTR_W-1:0] verify_q;
   logic          [SB_PTR_W-1:0] tail_q;
   logic                         load_busy_q;
+  logic                         store_ok_q;
   logic                         load_request_q;
+  logic                         load_offer_q;
   mln_size_e                    load_size_q;
   logic          [ADDR_W-1:0]   load_addr_q;
 
@@ -135,6 +137,7 @@ module mln_store_buffer
   logic replay_diverge;
   logic store_done;
   logic load_done;
+  logic base_step;
 
   assign allocate = core_sb_req_i.valid;
   assign verify = cmp_sb_verify_i && (verify_q != tail_q);
@@ -142,11 +145,14 @@ module mln_store_buffer
 
   // Stores wait while a device load is out, so a store that a faulty core
   // presents behind a load can neither pass it nor answer into its entry.
-  assign store_valid = has_verified && !issue_entry.load && !load_busy_q;
+  // The flop below holds this for the cycle.
+  assign store_valid = store_ok_q;
   assign store_issue = store_valid && axi_sb_wr_ready_i;
 
-  assign load_ready = load_request_q && ctrl_sb_run_i && !cmp_sb_block_i;
-  assign load_valid = load_ready && !(ROLLBACK_EN && replay_q.valid);
+  // The request flops leave out the grant, which arrives late, and the busy
+  // flag masks them in the cycle after it
+  assign load_ready = load_request_q && ctrl_sb_run_i && !cmp_sb_block_i && !load_busy_q;
+  assign load_valid = load_offer_q && ctrl_sb_run_i && !cmp_sb_block_i && !load_busy_q;
   assign load_issue = load_valid && arb_sb_grant_i;
 
   // After a restart the first device load is checked against the slot. The
@@ -242,12 +248,14 @@ module mln_store_buffer
   // busy flag adds back. The grant then sets only the busy flag, and the
   // pointer moves past the load when its beat arrives. A store, a drop and a
   // slot answer never meet a load beat.
+  assign base_step = store_issue || load_drop || replay_hit || load_done;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_base_q <= '0;
     end else if (ctrl_sb_clear_i) begin
       issue_base_q <= '0;
-    end else if (store_issue || load_drop || replay_hit || load_done) begin
+    end else if (base_step) begin
       issue_base_q <= issue_base_q + 1'b1;
     end
   end
@@ -259,14 +267,86 @@ module mln_store_buffer
   // Store stream
   // ==========================================================================
 
+  // The write request leaves from flops. They hold the entries at the issue
+  // base and one past it, and whether the entry at the base of the next
+  // cycle is a verified store, for a step of the base and for none. The step
+  // comes late from the W ready, so it only selects the flag and is
+  // registered apart to pick the entry. A store is offered only with no load
+  // out, when the issue pointer is the base, and a load out sits at the base
+  // itself, so it needs no term here. The entry copies need no bypass of the
+  // allocation, because an entry is verified one cycle after it is written
+  // at the earliest.
+  localparam int unsigned STEP_COPIES = 4;
+
+  typedef struct packed {
+    mln_size_e         size;
+    logic [ADDR_W-1:0] addr;
+    logic [XLEN-1:0]   data;
+  } mln_sb_store_t;
+
+  localparam int unsigned STORE_W    = $bits(mln_sb_store_t);
+  localparam int unsigned STEP_SHARE = (STORE_W + STEP_COPIES - 1) / STEP_COPIES;
+
+  logic          [   SB_IDX_W-1:0] base_idx;
+  logic          [   SB_IDX_W-1:0] after_base_idx;
+  logic          [   SB_PTR_W-1:0] verify_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mln_sb_entry_t                   base_entry;
+  mln_sb_entry_t                   after_base_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            store_ok_stay;
+  logic                            store_ok_step;
+  mln_sb_store_t                   store_base_q;
+  mln_sb_store_t                   store_after_q;
+  logic          [STEP_COPIES-1:0] store_step_q;
+  mln_sb_store_t                   store;
+
+  assign base_idx         = issue_base_q[SB_IDX_W-1:0];
+  assign after_base_idx   = base_idx + 1'b1;
+  assign verify_next      = verify_q + SB_PTR_W'(verify);
+  assign base_entry       = entry_q[base_idx];
+  assign after_base_entry = entry_q[after_base_idx];
+
+  assign store_ok_stay = (issue_base_q != verify_next) && !base_entry.load;
+  assign store_ok_step = (issue_base_q + 1'b1 != verify_next) && !after_base_entry.load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_ok_q <= 1'b0;
+    end else if (ctrl_sb_clear_i) begin
+      store_ok_q <= 1'b0;
+    end else begin
+      store_ok_q <= base_step ? store_ok_step : store_ok_stay;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_base_q  <= '0;
+      store_after_q <= '0;
+      store_step_q  <= '0;
+    end else begin
+      store_base_q  <= '{size: base_entry.size, addr: base_entry.addr, data: base_entry.data};
+      store_after_q <= '{size: after_base_entry.size, addr: after_base_entry.addr,
+                         data: after_base_entry.data};
+      store_step_q  <= {STEP_COPIES{base_step}};
+    end
+  end
+
+  // Each copy of the step picks its own share of the bits
   always_comb begin
-    sb_axi_wr_req_o = '0;
-    sb_axi_wr_req_o.valid = store_valid;
-    sb_axi_wr_req_o.device =
-      in_device_region(issue_entry.addr, cfg_i.device_base, cfg_i.device_mask);
-    sb_axi_wr_req_o.size = issue_entry.size;
-    sb_axi_wr_req_o.addr = issue_entry.addr;
-    sb_axi_wr_req_o.data = issue_entry.data;
+    for (int unsigned b = 0; b < STORE_W; b++) begin
+      store[b] = store_step_q[b/STEP_SHARE] ? store_after_q[b] : store_base_q[b];
+    end
+  end
+
+  always_comb begin
+    sb_axi_wr_req_o        = '0;
+    sb_axi_wr_req_o.valid  = store_ok_q;
+    sb_axi_wr_req_o.device = in_device_region(store.addr, cfg_i.device_base, cfg_i.device_mask);
+    sb_axi_wr_req_o.size   = store.size;
+    sb_axi_wr_req_o.addr   = store.addr;
+    sb_axi_wr_req_o.data   = store.data;
   end
 
   // ==========================================================================
@@ -276,8 +356,10 @@ module mln_store_buffer
   // The request to the arbiter comes from flops, because the entry read by
   // the issue pointer is too slow to start the grant path. The flop holds the
   // next cycle's request: a verified load at the issue pointer with no older
-  // store left. A fence drops it, and so does its own grant. A store issued in
-  // this cycle is still unanswered in the next, so it needs no term here.
+  // store left. A fence drops it. Its own grant sets the busy flag, which
+  // masks the flop in the next cycle, and the flop is clear again after. A
+  // store issued in this cycle is still unanswered in the next, so it needs
+  // no term here.
   logic load_request_d;
   logic next_has_verified;
   logic next_issue_is_head;
@@ -285,7 +367,7 @@ module mln_store_buffer
   assign next_has_verified = issue_ptr != (verify_q + SB_PTR_W'(verify));
   assign next_issue_is_head = issue_ptr == (head_q + SB_PTR_W'(store_done || load_done));
 
-  assign load_request_d = !ctrl_sb_fence_i && !load_issue && !load_drop && !replay_hit
+  assign load_request_d = !ctrl_sb_fence_i && !load_drop && !replay_hit
       && next_has_verified && next_issue_is_head && issue_entry.load;
 
   // Address and size are taken when the load is verified, off the issue
@@ -477,39 +559,70 @@ module mln_store_buffer
 
   assign sb_core_irq_defer_o = replay_restart_q || replay_diverged_q;
 
+  // Request offered to the arbiter
+  // A second request flop also takes in the slot that stays held, so the
+  // slot flag is off the request path. A grant fills the slot, and the busy
+  // flag masks the offer in the next cycle.
+  logic replay_held_next;
+
+  assign replay_held_next = ROLLBACK_EN && replay_q.valid && !replay_free && !replay_diverge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_offer_q <= 1'b0;
+    end else if (ctrl_sb_clear_i) begin
+      load_offer_q <= 1'b0;
+    end else begin
+      load_offer_q <= load_request_d && !replay_held_next;
+    end
+  end
+
   // ==========================================================================
   // Events
   // ==========================================================================
 
   // A store error, a load beat and a diverging replay never meet, because
   // stores hold while a load is out and a load is checked against the slot
-  // only at the head with nothing issued. The address is registered every cycle and gated at the
-  // output, so the response decode, which comes late from the R and B
-  // channels, drives only the valid and kind flops.
-  logic                    store_error_event;
-  logic                    load_error_event;
-  logic                    diverge_event;
-  logic                    event_valid_q;
-  mln_event_e              event_kind_q;
-  logic       [ADDR_W-1:0] event_addr_q;
+  // only at the head with nothing issued. The address is registered every
+  // cycle and gated at the output by copies of the valid flag, so the
+  // response decode, which comes late from the R and B channels, drives
+  // only the valid, gate and kind flops. The kind flops hold EVT_NONE
+  // without an event, so valid and kind leave straight from flops.
+  localparam int unsigned EVENT_GATES  = 4;
+  localparam int unsigned EVENT_GATE_W = ADDR_W / EVENT_GATES;
+
+  logic                         store_error_event;
+  logic                         load_error_event;
+  logic                         diverge_event;
+  logic                         event_valid;
+  logic                         event_valid_q;
+  logic       [EVENT_GATES-1:0] event_gate_q;
+  mln_event_e                   event_kind_q;
+  logic       [     ADDR_W-1:0] event_addr_q;
 
   assign store_error_event = store_done && axi_sb_wr_rsp_i.resp[1];
   assign load_error_event  = load_done && load_error;
   assign diverge_event     = replay_diverge;
 
+  assign event_valid = store_error_event || load_error_event || diverge_event;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_q <= 1'b0;
+      event_gate_q  <= '0;
       event_kind_q  <= EVT_NONE;
       event_addr_q  <= '0;
     end else begin
-      event_valid_q <= store_error_event || load_error_event || diverge_event;
+      event_valid_q <= event_valid;
+      event_gate_q  <= {EVENT_GATES{event_valid}};
       if (store_error_event) begin
         event_kind_q <= EVT_STORE_ERROR;
       end else if (load_error_event) begin
         event_kind_q <= EVT_LOAD_ERROR;
-      end else begin
+      end else if (diverge_event) begin
         event_kind_q <= EVT_REPLAY_DIVERGE;
+      end else begin
+        event_kind_q <= EVT_NONE;
       end
       event_addr_q  <= head_entry.addr;
     end
@@ -518,9 +631,10 @@ module mln_store_buffer
   always_comb begin
     sb_fcu_event_o       = '0;
     sb_fcu_event_o.valid = event_valid_q;
-    if (event_valid_q) begin
-      sb_fcu_event_o.kind = event_kind_q;
-      sb_fcu_event_o.addr = event_addr_q;
+    sb_fcu_event_o.kind  = event_kind_q;
+    for (int unsigned g = 0; g < EVENT_GATES; g++) begin
+      sb_fcu_event_o.addr[g*EVENT_GATE_W+:EVENT_GATE_W] =
+          event_addr_q[g*EVENT_GATE_W+:EVENT_GATE_W] & {EVENT_GATE_W{event_gate_q[g]}};
     end
   end
 

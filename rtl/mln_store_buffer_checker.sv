@@ -133,6 +133,18 @@ module mln_store_buffer_checker
     sb_axi_wr_req_o.valid && !axi_sb_wr_ready_i |=> sb_axi_wr_req_o.valid && $stable(sb_axi_wr_req_o))
   else $error("store withdrawn or changed before it was accepted");
 
+  // The store request is registered too, so check it against the entry in
+  // both ways
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue_q != verify_q) && !entry_q[issue_idx].load && !load_busy_q |-> sb_axi_wr_req_o.valid)
+  else $error("verified store at the issue pointer not offered");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_axi_wr_req_o.valid |-> (sb_axi_wr_req_o.size == entry_q[issue_idx].size)
+        && (sb_axi_wr_req_o.addr == entry_q[issue_idx].addr)
+        && (sb_axi_wr_req_o.data == entry_q[issue_idx].data))
+  else $error("store request differs from its entry");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sb_arb_rd_req_o.valid |-> ctrl_sb_run_i && !cmp_sb_block_i && (issue_q == head_q)
         && (entry_q[issue_idx].state == SB_VERIFIED) && entry_q[issue_idx].load)
@@ -389,6 +401,14 @@ module mln_store_buffer_checker
       !sb_core_irq_defer_o && !replay_hit && !replay_diverge && !replay_restart_q)
     else $error("replay slot active without rollback");
   end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !sb_fcu_event_o.valid |-> (sb_fcu_event_o == '0))
+  else $error("event fields set without an event");
 
   // verilog_format: on
 

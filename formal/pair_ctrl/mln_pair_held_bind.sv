@@ -13,7 +13,9 @@ module mln_pair_held_bind;
     .verify_q      (verify_q),
     .tail_q        (tail_q),
     .load_busy_q   (load_busy_q),
-    .load_request_q(load_request_q)
+    .load_request_q(load_request_q),
+    .load_offer_q  (load_offer_q),
+    .store_ok_q    (store_ok_q)
   );
 
   bind mln_pair mln_pair_held_props u_held_props (

@@ -15,7 +15,9 @@ module mln_pair_held_sb_props
   input logic          [  SB_IDX_W:0] verify_q,
   input logic          [  SB_IDX_W:0] tail_q,
   input logic                         load_busy_q,
-  input logic                         load_request_q
+  input logic                         load_request_q,
+  input logic                         load_offer_q,
+  input logic                         store_ok_q
 );
 
   logic [SB_IDX_W:0] count;
@@ -31,9 +33,16 @@ module mln_pair_held_sb_props
       assert (count <= SB_DEPTH);
       assert (through_verify <= count);
       assert (issued <= through_verify);
-      if (load_request_q) begin
+      // The request flop stays set in the cycle after its grant, which the
+      // busy flag masks
+      if (load_request_q && !load_busy_q) begin
         assert ((issued == '0) && (through_verify != '0) && entry_q[issue_q[SB_IDX_W-1:0]].load);
       end
+      if (load_offer_q) begin
+        assert (load_request_q);
+      end
+      assert (store_ok_q
+              == ((issued != through_verify) && !entry_q[issue_q[SB_IDX_W-1:0]].load && !load_busy_q));
       if (load_busy_q) begin
         assert ((issued == 1) && entry_q[head_q[SB_IDX_W-1:0]].load);
       end

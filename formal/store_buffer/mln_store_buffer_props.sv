@@ -89,6 +89,17 @@ module mln_store_buffer_props
         assert ((entry_q[issue_idx].state == SB_VERIFIED) && !entry_q[issue_idx].load);
       end
 
+      // The offer comes from flops, so check it against the entries in both
+      // ways: every verified store at the issue pointer is offered while no
+      // load is out, with the entry's own size, address and data
+      assert (sb_axi_wr_req_o.valid
+              == ((issued != through_verify) && !entry_q[issue_idx].load && !load_busy_q));
+      if (sb_axi_wr_req_o.valid) begin
+        assert ((sb_axi_wr_req_o.size == entry_q[issue_idx].size)
+                && (sb_axi_wr_req_o.addr == entry_q[issue_idx].addr)
+                && (sb_axi_wr_req_o.data == entry_q[issue_idx].data));
+      end
+
       // A device load is requested only in RUN, and never once a mismatch
       // has latched
       if (sb_arb_rd_req_o.valid) begin
