@@ -397,6 +397,27 @@ Test                                      Checks                                
                                           device reads of every size and one read per device load,
                                           and wait for ARREADY on fills and device reads.
 ``top_ar_fields_full``                    the same in the full build                                exists
+``top_ar_contention``,                    AR grants of sections 7 and 8 of the Interface            exists
+``top_ar_contention_rollback``,           Specification while four pairs fill and read the device
+``top_ar_contention_scrubber``,           with ARREADY held for long stretches, refused in the
+``top_ar_contention_full``                first cycle of many offers, and R beats delayed. A read
+                                          follows every cycle in which the AR register was free
+                                          and a read was known to wait, the round-robin order at
+                                          weight 1, the four-grant bound, at most two grants in a
+                                          row against three waiting pairs, weight 4 acting, device
+                                          load before fill, a demoted pair only with no read in
+                                          flight and no pair waiting, and every fetched line read
+                                          once clean. After each block reset AR stays low until
+                                          pair 0's read four cycles after its release, and a read
+                                          held on AR drops at the reset assertion.
+``top_apb_reset``,                        APB accesses set up in the cycles before and after the    exists
+``top_apb_reset_rollback``,               block leaves reset and back to back after them, against
+``top_apb_reset_scrubber``,               a register model with every PSLVERR cause. PREADY is low
+``top_apb_reset_full``                    exactly in reset, PRDATA is zero outside a read access
+                                          phase, ``PAIR_CTRL.HOLD`` written in RESET holds the
+                                          pair and its clear releases it in the specified cycle,
+                                          and block resets asserted in the access phase of a read
+                                          and a write give the reset value and let the write act.
 ``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
 ``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
 ``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
@@ -483,6 +504,33 @@ Test                                      Checks                                
                                           from its read, the commit wins and the restore holds it
 ``top_scrub_restart_120``                 rollbacks at every phase of the sweep at N = 1, restart   exists
                                           within 120 cycles while the golden scan pauses
+``top_compare_idle_payload``,             the four programs while both cores of every pair put      exists
+``top_compare_idle_payload_rollback``     different random values on every field of a channel
+                                          whose valid is low, in RUN and in reset, with planned
+                                          faults and a software pair reset. Only the planned
+                                          faults mismatch, and each fences in its cycle.
+``top_compare_clear_fence``,              a fetch mismatch on the shadow's first output after a     exists
+``top_compare_clear_fence_rollback``,     block reset, a restart or rollback and a pair reset
+``top_compare_clear_fence_full``          latches in the third RUN cycle and fences in the fourth.
+                                          Of mismatches latched from a-1 to a+3 around a pair
+                                          reset written in access phase a, only those up to a+1
+                                          raise an event. Several channels in one compare give one
+                                          mask, and later differences are not compared.
+``top_record_edges``,                     pops and counter clears one cycle before, in and after a  exists
+``top_record_edges_rollback``             mismatch event with a full queue, register reads in the
+                                          event cycle and the next, commands on one pair in
+                                          another pair's event cycle, records and counts kept over
+                                          a pair reset, and a data error refetch that overdraws in
+                                          cycle o with a mismatch latched in o-1, o or o+1.
+``top_record_storm``,                     store errors, failed prefetches, data and tag errors      exists
+``top_record_storm_rollback``             and, in the rollback build, mismatches of one pair, some
+                                          placed in one cycle, while pops, reads and clears run.
+                                          Every record, status and counter read and every cycle of
+                                          ``irq_error_o`` equal a reference of the record queues
+                                          and counters.
+``top_record_saturation``                 65,541 failing stores: the store error counter reads      exists
+                                          65,534, stays at 65,535, clears and counts again. The
+                                          lost count stops at 255 and the first four records stay.
 ``top_program_all_<build>``,              four-build matrix: the program, random initial state,     exists
 ``top_program_all_quiet_<build>``,        pair reset, fill error, bit-flip, tag parity and target
 ``top_random_init_<build>``,              tests rerun with build rollback, scrubber and full. The

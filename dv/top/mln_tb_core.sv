@@ -15,6 +15,7 @@ module mln_tb_core
 );
 
   localparam int unsigned FETCH_WINDOW = 12;
+  localparam int unsigned NOISE_W = ($bits(mln_core_out_t) + 31) / 32 * 32;
 
   // ==========================================================================
   // State
@@ -47,12 +48,19 @@ module mln_tb_core
   mln_retire_t           retire_q;
   logic                  retire_on_ready_q;
 
+  // Idle payloads and the shadow's flip of this cycle
+  mln_tb_rng             noise_rng;
+  mln_core_out_t         noise_q;
+  mln_tb_flip_t          flip_q;
+
   initial begin
     who               = $sformatf("core %0d.%0d", PAIR, ROLE);
     fetch_req_q       = '0;
     data_req_q        = '0;
     retire_q          = '0;
     retire_on_ready_q = 1'b0;
+    noise_q           = '0;
+    flip_q            = output_flip(0, '0, '0);
   end
 
   // ==========================================================================
@@ -69,6 +77,30 @@ module mln_tb_core
       core_o.retire    = retire_q;
       if (retire_on_ready_q) begin
         core_o.retire.valid = retire_q.valid & (core_i.data_ready === 1'b1);
+      end
+    end
+
+    // Every field of a channel whose valid is low carries noise
+    if (idle_noise[PAIR]) begin
+      if (core_o.fetch_req.valid !== 1'b1) core_o.fetch_req = {1'b0, noise_q.fetch_req.addr};
+      if (core_o.data_req.valid !== 1'b1) begin
+        core_o.data_req       = noise_q.data_req;
+        core_o.data_req.valid = 1'b0;
+      end
+      if (core_o.retire.valid !== 1'b1) begin
+        core_o.retire       = noise_q.retire;
+        core_o.retire.valid = 1'b0;
+      end
+    end
+
+    if (ROLE == ROLE_SHADOW) begin
+      if (flip_q.payload_flip[CHANNEL_FETCH]) core_o.fetch_req.addr[6] ^= 1'b1;
+      if (flip_q.payload_flip[CHANNEL_DATA]) core_o.data_req.addr[3] ^= 1'b1;
+      if (flip_q.payload_flip[CHANNEL_RETIRE]) core_o.retire.pc[2] ^= 1'b1;
+      if (core_i.rst_n === 1'b1) begin
+        if (flip_q.valid_flip[CHANNEL_FETCH]) core_o.fetch_req.valid ^= 1'b1;
+        if (flip_q.valid_flip[CHANNEL_DATA]) core_o.data_req.valid ^= 1'b1;
+        if (flip_q.valid_flip[CHANNEL_RETIRE]) core_o.retire.valid ^= 1'b1;
       end
     end
   end
@@ -445,6 +477,37 @@ module mln_tb_core
     data_req_q        <= next_data;
     retire_q          <= next_retire;
     retire_on_ready_q <= next_on_ready;
+  end
+
+  // ==========================================================================
+  // Idle payloads and output flips
+  // ==========================================================================
+
+  // A generator of its own per core, so that the main and shadow payloads
+  // differ and the replayed program stream is not disturbed
+  always @(posedge clk_i) begin
+    mln_tb_flip_t next_flip;
+
+    if (idle_noise[PAIR]) begin
+      logic [NOISE_W-1:0] bits;
+      if (noise_rng == null) noise_rng = new(core_seed[PAIR] ^ (64'h6E6F_6973_6500_0000 + 64'(ROLE)));
+      for (int k = 0; k < NOISE_W; k += 32) bits[k+:32] = noise_rng.next();
+      noise_q <= bits[$bits(mln_core_out_t)-1:0];
+    end
+
+    // Flips of the cycle that starts at this edge, in time order; a flip
+    // queued for a cycle already past is dropped
+    next_flip = output_flip(cycle + 1, '0, '0);
+    if (ROLE == ROLE_SHADOW) begin
+      while (shadow_flips[PAIR].size() > 0 && shadow_flips[PAIR][0].cycle <= cycle + 1) begin
+        if (shadow_flips[PAIR][0].cycle == cycle + 1) begin
+          next_flip.valid_flip |= shadow_flips[PAIR][0].valid_flip;
+          next_flip.payload_flip |= shadow_flips[PAIR][0].payload_flip;
+        end
+        void'(shadow_flips[PAIR].pop_front());
+      end
+    end
+    flip_q <= next_flip;
   end
 
 endmodule

@@ -56,6 +56,10 @@ module mln_tb_l2
   mln_axi_r_t      r_q;
   mln_axi_b_t      b_q;
   logic            ar_ready_q;
+  logic            ar_hold_q;
+  logic            ar_refuse_q;
+  logic            ar_offered_q;
+  int unsigned     ar_stretch_q;
   logic            aw_ready_q;
   logic            w_ready_q;
 
@@ -64,18 +68,24 @@ module mln_tb_l2
   mln_axi_ax_t     aw_held;
   mln_axi_w_t      w_held;
 
-  assign ar_ready_o = ar_ready_q;
+  // A refused first cycle needs the offer itself, so ready depends on ARVALID
+  assign ar_ready_o = ar_ready_q && !ar_hold_q && ar_stretch_q == 0 &&
+                      !(ar_refuse_q && ar_i.valid === 1'b1 && !ar_offered_q);
   assign aw_ready_o = aw_ready_q;
   assign w_ready_o  = w_ready_q;
   assign r_o        = r_q;
   assign b_o        = b_q;
 
   initial begin
-    r_q        = '0;
-    b_q        = '0;
-    ar_ready_q = 1'b0;
-    aw_ready_q = 1'b0;
-    w_ready_q  = 1'b0;
+    r_q          = '0;
+    b_q          = '0;
+    ar_ready_q   = 1'b0;
+    ar_hold_q    = 1'b0;
+    ar_refuse_q  = 1'b0;
+    ar_offered_q = 1'b0;
+    ar_stretch_q = 0;
+    aw_ready_q   = 1'b0;
+    w_ready_q    = 1'b0;
   end
 
   // ==========================================================================
@@ -146,6 +156,7 @@ module mln_tb_l2
     txn.serial     = serial++;
     txn.ar         = ar_i;
     txn.due        = now + 64'(l2_read_latency);
+    if (l2_read_extra_max != 0) txn.due += 64'(rng.below(l2_read_extra_max + 1));
     txn.error_beat = -1;
     foreach (l2_read_errors[i]) begin
       if (rule_hits(l2_read_errors[i], ar_i) && l2_read_errors[i].beat <= ar_i.len) begin
@@ -262,10 +273,14 @@ module mln_tb_l2
     int         pick;
     response = '0;
     pick     = -1;
+    // A test may hold the responses of a pair up to a chosen cycle
     foreach (write_rsps[i]) begin
       if (!seen[write_rsps[i].id]) begin
         seen[write_rsps[i].id] = 1'b1;
-        if (pick < 0 && now + 1 >= write_rsps[i].due) pick = i;
+        if (pick < 0 && now + 1 >= write_rsps[i].due &&
+            cycle + 1 >= l2_b_hold_until[write_rsps[i].id[AXI_ID_W-1:AXI_KIND_W]]) begin
+          pick = i;
+        end
       end
     end
     if (pick < 0 || rng.chance(l2_b_gap_pct)) return response;
@@ -284,11 +299,15 @@ module mln_tb_l2
       if (rng == null) rng = new(l2_seed);
       reset_state();
       edges_out_of_reset = 0;
-      r_q        <= '0;
-      b_q        <= '0;
-      ar_ready_q <= 1'b0;
-      aw_ready_q <= 1'b0;
-      w_ready_q  <= 1'b0;
+      r_q          <= '0;
+      b_q          <= '0;
+      ar_ready_q   <= 1'b0;
+      ar_hold_q    <= 1'b0;
+      ar_refuse_q  <= 1'b0;
+      ar_offered_q <= 1'b0;
+      ar_stretch_q <= 0;
+      aw_ready_q   <= 1'b0;
+      w_ready_q    <= 1'b0;
     end else begin
       mln_axi_r_t r_next;
       mln_axi_b_t b_next;
@@ -329,12 +348,12 @@ module mln_tb_l2
       end
 
       // Requests
-      if (ar_i.valid === 1'b1 && ar_ready_q) take_ar();
+      if (ar_i.valid === 1'b1 && ar_ready_o) take_ar();
       if (aw_i.valid === 1'b1 && aw_ready_q) take_aw();
       if (w_i.valid === 1'b1 && w_ready_q) w_queue.push_back(w_i);
       complete_writes();
 
-      ar_held = (ar_i.valid === 1'b1 && !ar_ready_q) ? ar_i : '0;
+      ar_held = (ar_i.valid === 1'b1 && !ar_ready_o) ? ar_i : '0;
       aw_held = (aw_i.valid === 1'b1 && !aw_ready_q) ? aw_i : '0;
       w_held  = (w_i.valid === 1'b1 && !w_ready_q) ? w_i : '0;
 
@@ -345,6 +364,17 @@ module mln_tb_l2
       r_q        <= r_next;
       b_q        <= b_next;
       ar_ready_q <= rng.chance(l2_ar_ready_pct);
+
+      // Test holds on ARREADY, drawn only when asked for
+      ar_hold_q    <= l2_ar_hold;
+      ar_offered_q <= ar_i.valid === 1'b1 && !ar_ready_o;
+      if (ar_refuse_q && ar_i.valid === 1'b1 && !ar_offered_q) begin
+        ar_stretch_q <= rng.below(l2_ar_stretch_max + 1);
+      end else if (ar_stretch_q != 0) begin
+        ar_stretch_q <= ar_stretch_q - 1;
+      end
+      if (l2_ar_refuse_pct != 0) ar_refuse_q <= rng.chance(l2_ar_refuse_pct);
+      else ar_refuse_q <= 1'b0;
       aw_ready_q <= rng.chance(l2_aw_ready_pct);
       w_ready_q  <= rng.chance(l2_w_ready_pct);
     end

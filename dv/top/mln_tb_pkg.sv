@@ -315,6 +315,33 @@ package mln_tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Output flips and idle payloads
+  // ==========================================================================
+
+  // Channel bits, in the order of the mismatch event's channel mask
+  localparam int unsigned CHANNEL_FETCH  = 0;
+  localparam int unsigned CHANNEL_DATA   = 1;
+  localparam int unsigned CHANNEL_RETIRE = 2;
+
+  // A change to the shadow core's outputs in one cycle only, made after the
+  // model has computed them, so that the model itself runs on unchanged. A
+  // valid bit is inverted only while the core is out of reset.
+  typedef struct {
+    longint unsigned cycle;
+    bit [2:0]        valid_flip;
+    bit [2:0]        payload_flip;
+  } mln_tb_flip_t;
+
+  function automatic mln_tb_flip_t output_flip(longint unsigned when, bit [2:0] valid_flip,
+                                               bit [2:0] payload_flip);
+    mln_tb_flip_t flip;
+    flip.cycle        = when;
+    flip.valid_flip   = valid_flip;
+    flip.payload_flip = payload_flip;
+    return flip;
+  endfunction
+
+  // ==========================================================================
   // Restart after a rollback
   // ==========================================================================
 
@@ -395,6 +422,10 @@ package mln_tb_pkg;
   bit                 load_beside_record[NUM_PAIRS];
   bit [63:0]          trap_vector[NUM_PAIRS];
   mln_tb_fault_t      fault_plan[NUM_PAIRS][$];
+  mln_tb_flip_t       shadow_flips[NUM_PAIRS][$];
+
+  // Random payload on every channel whose valid is low, on both cores
+  bit                 idle_noise[NUM_PAIRS];
   int unsigned        faults_fired[NUM_PAIRS];
   int unsigned        fault_fields_fired[mln_tb_fault_e];
 
@@ -413,9 +444,21 @@ package mln_tb_pkg;
   int unsigned        l2_b_delay_max     = 4;
   int unsigned        l2_read_error_pct  = 0;
   int unsigned        l2_write_error_pct = 0;
+  // verilog_format: on
+
+  // Extra read latency of up to l2_read_extra_max cycles per read. ARREADY
+  // is held low while l2_ar_hold is set (taken at the next edge), and a new
+  // AR is refused in its first cycle in l2_ar_refuse_pct of the offers,
+  // then for up to l2_ar_stretch_max more cycles.
+  // verilog_format: off
+  int unsigned        l2_read_extra_max  = 0;
+  bit                 l2_ar_hold;
+  int unsigned        l2_ar_refuse_pct   = 0;
+  int unsigned        l2_ar_stretch_max  = 0;
   bit [63:0]          l2_seed;
   mln_tb_error_rule_t l2_read_errors[$];
   mln_tb_error_rule_t l2_write_errors[$];
+  longint unsigned    l2_b_hold_until[NUM_PAIRS];
   mln_tb_read_t       l2_read_log[$];
   mln_tb_write_t      l2_write_log[$];
   // verilog_format: on

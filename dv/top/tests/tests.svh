@@ -12,9 +12,12 @@
 `include "tests/test_load_beside_record.svh"
 `include "tests/tests_extra.svh"
 `include "tests/test_ar_fields.svh"
+`include "tests/test_ar_contention.svh"
+`include "tests/test_apb_reset.svh"
 `include "tests/tests_rollback.svh"
 `include "tests/tests_rollback_review.svh"
 `include "tests/tests_scrub.svh"
+`include "tests/tests_compare_records.svh"
 
 task automatic run_test(string name);
   bit found;
@@ -30,6 +33,8 @@ task automatic run_test(string name);
     "fill_error":         test_fill_error();
     "load_beside_record": test_load_beside_record();
     "ar_fields":          test_ar_fields();
+    "ar_contention":      test_ar_contention();
+    "apb_reset":          test_apb_reset();
     default:              found = 1'b0;
   endcase
 
@@ -38,5 +43,6 @@ task automatic run_test(string name);
   if (!found) run_rollback_test(name, found);
   if (!found) run_rollback_review_test(name, found);
   if (!found) run_scrub_test(name, found);
+  if (!found) run_compare_records_test(name, found);
   if (!found) $fatal(1, "unknown test %s", name);
 endtask
