@@ -332,7 +332,7 @@ A3    The settings table of the layout notes had no   low       Rows for the set
 The new top-level checks of every AR field (``top_ar_fields`` and its
 full-build twin) and the unit checks of AR latency and of the first cycle
 after reset (``axi_master_traffic``, ``axi_master_reset``) were added with
-this change. ``make test`` at commit ``b94f8a9``, which holds the RTL of this
-release, passed 270 of 272 tests, and the two that failed are the known
+this change. ``make test`` at commit ``b94f8a9``, which held the RTL of that
+change, passed 270 of 272 tests, and the two that failed are the known
 failures of the known issues. The unit checks were added after that run, and
 the three AXI master unit tests pass with them.

@@ -22,6 +22,11 @@ Layout of the assembled top            ``make pnr`` lays out the ten units one b
                                        ``mln_pair`` and the top (1,672 flops of the shadow delay
                                        lines, port gating and the reset synchronizer) are in no
                                        layout run.
+Review of the timing restructure       The changes to the read issue interface, the APB decode, the
+                                       record queues, the comparator clears, the cache fill slots
+                                       and the store buffer requests had no completed independent
+                                       review. They are covered by the unit and top tests, the 16
+                                       proofs and the netlist proofs only.
 Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
                                        not at 256 rows and 81 words. The scrubber uses its size
                                        only in the compares for the last row and target.
@@ -44,28 +49,9 @@ Test                                       Reason
 3  Missed Targets
 =================
 
-The table lists each target of the requirements that is missed, with the best
-figure and the make target that measured it.
-
-=======================================  ===========  ========================================  =====================
-Target                                   Requirement  Best figure                               Measured by
-=======================================  ===========  ========================================  =====================
-Clock margin of 10% in synthesis         575 MHz      full build +131.4 ps with 17 endpoints    ``make synth-builds``
-of the full, base and scrubber builds                 below 174 ps; base +91.2 ps with 32;
-                                                      scrubber +93.8 ps with 45
-=======================================  ===========  ========================================  =====================
-
-Every build meets 575 MHz in synthesis, and the rollback build holds the 10%
-margin that the release takes as its criterion, because placement wires and
-the clock tree take more than that. The endpoints left below it are listed
-in section 5 of the synthesis notes in ``syn/README.rst``. Most are on the
-read request, choice and grant path into the AR register and the fill slots
-(section 4, "Read grant path timing"), which a stage between the arbiter's
-choice and the AR register would take off the margin, but the fill latency of
-the storm (47 of 48 cycles) cannot pay for it today. The scrubber build also
-holds 19 from the reset synchronizer to the APB read data ports and 2 from
-the store buffer to the W register. Every unit layout passes
-(``make pnr``).
+No target of the requirements is missed. Every build holds 10% of the period
+on every endpoint in synthesis (``make synth-builds``), and every unit layout
+passes (``make pnr``).
 
 4  Weaknesses
 =============
@@ -149,46 +135,43 @@ Unit layout budgets                        The port budgets of the unit runs com
                                            these by a few tens of picoseconds, and the top's own tree is
                                            not built, so timing across unit boundaries is checked only
                                            against these budgets.
-Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and
-                                           outputs. The cache grows from 20,587 cells in synthesis to
-                                           35,639 routed, close to the 40,000 cells allowed for one run,
-                                           and the AXI master from 1,711 to 5,004.
-Unit layouts with little slack             The pair controller passes setup at WC by 5.0 ps, the cache by
-                                           9.3 ps and the AXI master by 10.9 ps. The AXI master passes
-                                           hold at BC by 1.6 ps and the fault unit by 3.7 ps. The R beats
-                                           cross the AXI master unregistered, within a window of 40 ps at
-                                           BC to 159 ps at WC between its port budgets, and a setup repair
-                                           margin of 30 ps made that run miss setup by 2.1 ps, so any
-                                           change to that path or to the repair settings can tip it.
+Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and outputs.
+                                           The cache has 38,674 cells routed, close to the 40,000 cells
+                                           allowed for one run, and the fault unit 31,716, most of the
+                                           added ones on the landing registers of its record queues, which
+                                           its ports feed directly (make pnr).
+Unit layouts with little slack             The AXI master passes setup at WC by 0.7 ps, the cache by 1.3 ps
+                                           and the pair controller by 5.0 ps. The fault unit passes hold at
+                                           BC by 6.3 ps. The R beats cross the AXI master unregistered,
+                                           within a window of 40 ps at BC to 159 ps at WC between its port
+                                           budgets, so any change to that path or to the repair settings
+                                           can tip it (make pnr).
 Scope of the netlist test                  Three tests (``program_all``, ``rollback_programs`` and
                                            ``reset_pair``) run on the synthesized netlist, without timing
                                            and without array or golden flips, since the backdoor needs the
                                            RTL hierarchy. The routed netlists are not simulated.
-Read grant path timing                     A read is requested, chosen and granted, and its AR payload is
-                                           loaded, in one cycle, as section 7.1 of the specification
-                                           requires. In ``make synth`` of the full build (worst setup slack
-                                           +131.4 ps, 17 endpoints below the 174 ps margin) every endpoint
-                                           below the margin is on this path: 16 from the pair controller's
-                                           RUN copy to the AR register and 1 from it to fill slot 1 of the
-                                           cache. In ``make synth-builds`` the base build gave +91.2 ps with
-                                           31 endpoints from the fill arbiter to the AR register and 1
-                                           between the fill slots, and the scrubber build +93.8 ps with 45,
-                                           of which 24 are on this path, 19 run from the reset
-                                           synchronizer to the APB read data ports and 2 from the store
-                                           buffer to the W register. Runs of nearly the same RTL moved
-                                           these paths by more than 100 ps, down to -25.0 ps in the full
-                                           build. Most of their delay is in buffer trees behind the
-                                           request and grant nets.
-Record queue timing                        The fault unit's record queue of one pair held 16 endpoints at
-                                           154.5 ps, from its count into its entries, in the full build
-                                           one main merge earlier, and none in the latest run. A change
-                                           that wrote every free entry in every cycle gave between -26.2
-                                           and 65.5 ps on this group in four runs and was taken back.
-APB read word                              The setup phase chooses the register, and PRDATA, PSLVERR and
-                                           the gate of PRDATA follow that choice and the read flag taken
-                                           in the same phase. An access phase that does not follow a setup
-                                           phase with the same PADDR and PWRITE, which APB4 forbids and the
-                                           register checker asserts, reads the register chosen by the last
+Read grant path timing                     A read is requested, chosen and granted in one cycle. The AR
+                                           register takes the offer of every pair beside the one-hot choice
+                                           and selects the chosen read after the register, so the choice
+                                           reaches only the pair bits. Synthesis leaves 14 nets that drive
+                                           16 or more register data or enable pins unbuffered, against 1
+                                           before these changes, and its slack figures do not count their
+                                           load. Its estimate of the layout counts those buffers as built
+                                           and leaves 51 ps to spare in the base build, 40 ps in the
+                                           rollback build and 36 ps in the scrubber and full builds
+                                           (make synth-builds).
+Record queue timing                        Each event source of a pair lands in a register before its
+                                           record is written, and the head read takes a record still in
+                                           that register, so a record is visible in the cycle after its
+                                           event as before. The counters add a pending carry in the
+                                           register view. Both hold in the unit tests, the top tests and
+                                           the netlist proofs, and add about 1,200 flops over the four
+                                           pairs.
+APB read word                              The setup phase chooses the register, the write target, the
+                                           write verdict and the error flag, so PADDR, PWRITE, PWDATA and
+                                           PSTRB are taken in the setup phase. An access phase whose
+                                           transfer signals differ from its setup phase, which APB4 forbids
+                                           and the register checker asserts, acts on the values of the
                                            setup phase.
 Scope of the replay proof                  ``replay.sby`` proves the rule on the store buffer alone, with
                                            the pair states and the core rules assumed at its inputs. A

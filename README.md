@@ -91,7 +91,7 @@ packages the tests use (`gcc-riscv64-unknown-elf`,
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, one model per build |
 | `make model` | Murphi protocol models of `model/` (needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis of the full build at the slow corner and 575 MHz, every endpoint below the 10% margin listed and grouped by unit; `make synth-builds` runs the four builds |
-| `make pnr` | the full build is past 40,000 cells, so each of its ten units is laid out on its own at its full-build parameters, under 40,000 cells each, at 575 MHz with setup and hold at the slow and fast corners (`layout/README.rst`); it takes about 6 minutes on eight cores and is not part of `make ci` |
+| `make pnr` | the full build is past 40,000 cells, so each of its ten units is laid out on its own at its full-build parameters, under 40,000 cells each, at 575 MHz with setup and hold at the slow and fast corners (`layout/README.rst`); it takes about 5 minutes on eight cores and is not part of `make ci` |
 | `make equiv` | every routed netlist of the layout proved equal to its RTL unit, and `make equiv-top` the synthesized full top |
 | `make gate` | the synthesized full top runs three top-level tests in the simulator from x, with every control output checked for known values after reset |
 
@@ -107,7 +107,7 @@ that produced it; the targets are the requirements' figures.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Clock | 575 MHz (1739 ps) at the slow corner, with 10% of the period (174 ps) left in synthesis | met in every build; margin held by the rollback build (+211.5 ps) and missed by the full (+131.4 ps, 17 endpoints below 174 ps), base (+91.2 ps, 32) and scrubber (+93.8 ps, 45) builds; full build 192,170 cells, 83,893 um2 with macros | `make synth-builds` |
+| Clock | 575 MHz (1739 ps) at the slow corner, with 10% of the period (174 ps) left in synthesis | met with the margin in every build: base +282.3 ps, rollback +237.8 ps, scrubber +239.3 ps, full +205.2 ps, no endpoint below 174 ps; full build 197,162 cells, 85,168 um2 with macros | `make synth-builds` |
 | Fetch hit | one fetch per cycle, three-cycle latency | three cycles, back to back, in every build | `make test` (`top_target_hit_latency`, `top_target_hit_latency_full`) |
 | Single-bit data error on a hit, idle system | corrected instruction within 32 cycles | 25 to 26 cycles | `make test` (`top_target_corrected_32`) |
 | Mismatch to both cores restarted, AXI drain excluded | within 120 cycles | worst 93 cycles over 56 restarts in the rollback and full builds, also under random backpressure with the waits of verified stores for the write channel left out as AXI drain (up to 146 with them counted in, `top_target_restart_120_stores`), 91 to 93 with the scrubber at N = 1 | `make test` (`top_target_restart_120`, `top_target_restart_120_full`, `top_target_restart_120_busy`, `top_target_restart_120_busy_full`, `top_scrub_restart_120`) |
@@ -119,12 +119,12 @@ that produced it; the targets are the requirements' figures.
 | SECDED and parity trees | equal to a bit-serial reference; every single flip corrected, every double flip flagged | proved for every input | `make formal` |
 | No unverified store on AW or W; a fenced pair issues nothing new | always | proved by induction in the base and rollback builds | `make formal` |
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
-| Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.0% of branches over 272 tests of the four builds in Verilator; all 24 cover points reached | `make coverage` |
+| Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.0% of branches over 272 tests of the four builds in Verilator, all 24 cover points reached, in the last clean run before the timing restructure; not yet rerun on this RTL and its 290 tests | `make coverage` |
 | Mutants | every one caught, at most two waived | 52 rows in the run: 50 killed, 2 equivalent mutants waived with reasons; 7 rows left the run because RTL changes rewrote their lines. Every unit with logic holds two rows or more, except the SECDED encoder and the two tag parity units, which have one line of logic each | `make mutants` |
-| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners, at 575 MHz | all ten runs pass, every net routed with no DRC violation; the thinnest figures are setup at the slow corner of the pair controller (+5.0 ps) and hold at the fast corner of the AXI master (+1.6 ps). Cells, area and slack of each run are in `layout/README.rst` | `make pnr` |
-| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 1 to 9 s each | `make equiv` |
-| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 192,098 cells, 133 s | `make equiv-top` |
-| Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles | `make gate` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners, at 575 MHz | all ten runs pass, every net routed with no DRC violation; the thinnest figures are setup at the slow corner of the AXI master (+0.7 ps), the cache (+1.3 ps) and the pair controller (+5.0 ps), and hold at the fast corner of the fault unit (+6.3 ps) | `make pnr` |
+| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 0 to 8 s each | `make equiv` |
+| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 197,090 cells, 94 s | `make equiv-top` |
+| Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles (42,230, 43,796 and 60,604) | `make gate` |
 
 The units are laid out one by one, and the assembled top is not laid out.
 
@@ -132,11 +132,8 @@ The units are laid out one by one, and the assembled top is not laid out.
 
 `doc/known_issues.rst` keeps the full list. In short:
 
-- Every build meets 575 MHz in synthesis, but only the rollback build keeps
-  10% of the period on every endpoint. The full build has 17 endpoints below
-  that margin (worst +131.4 ps), all from the pair controller's RUN copy on
-  the read request path into the AR register and a fill slot, and the base and
-  scrubber builds 32 and 45 (`make synth-builds`).
+- Three unit layouts pass setup at the slow corner by less than 6 ps (AXI
+  master +0.7 ps, cache +1.3 ps, pair controller +5.0 ps, `make pnr`).
 - The units are laid out one by one, and the assembled top with its clock
   tree and the wires between units is not laid out (`make pnr`).
 - The full top's equivalence proof runs with the checker's control rule off,
