@@ -152,6 +152,7 @@ module mln_apb_regs
   logic                     setup;
   logic                     access;
   logic [   APB_ADDR_W-1:0] setup_addr_q;
+  logic [   APB_DATA_W-1:0] setup_wdata_q;
   logic                     pair_hit;
   logic [       PAIR_W-1:0] pair_sel;
   logic [PAIR_OFFSET_W-1:0] pair_offset;
@@ -163,14 +164,15 @@ module mln_apb_regs
   assign setup  = apb_psel_i && !apb_penable_i;
   assign access = apb_psel_i && apb_penable_i && ready;
 
-  // PADDR, PWRITE, PSTRB and PWDATA hold from the setup phase through the
-  // access phase, so the address is registered in the setup phase and the
-  // access decodes it from flops. The flops take no reset, because a setup
-  // phase in the last reset cycle must still serve an access in the first
-  // cycle after it.
+  // The address and write data are registered in the setup phase, where the
+  // write is also judged, so a requester that breaks the APB4 hold rule can
+  // never store a value other than the one judged. The flops take no reset,
+  // because a setup phase in the last reset cycle must still serve an access
+  // in the first cycle after it.
   always_ff @(posedge clk_i) begin
     if (setup) begin
-      setup_addr_q <= apb_paddr_i;
+      setup_addr_q  <= apb_paddr_i;
+      setup_wdata_q <= apb_pwdata_i;
     end
   end
 
@@ -224,6 +226,7 @@ module mln_apb_regs
   mln_reg_build_t                                          build_word;
   mln_reg_bucket_t                                         bucket_word;
   /* verilator lint_off UNUSEDSIGNAL */
+  mln_reg_bucket_t                                         bucket_field;
   mln_reg_bucket_t                                         bucket_write;
   mln_reg_pair_ctrl_t                                      ctrl_write;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -248,7 +251,8 @@ module mln_apb_regs
     bucket_word               = '0;
     bucket_word.depth         = bucket_depth_q;
     bucket_word.refill_period = refill_period_q;
-    bucket_write              = mln_reg_bucket_t'(apb_pwdata_i);
+    bucket_field              = mln_reg_bucket_t'(apb_pwdata_i);
+    bucket_write              = mln_reg_bucket_t'(setup_wdata_q);
 
     weight_word  = '0;
     weight_legal = 1'b1;
@@ -260,7 +264,7 @@ module mln_apb_regs
       end
     end
 
-    ctrl_write = mln_reg_pair_ctrl_t'(apb_pwdata_i);
+    ctrl_write = mln_reg_pair_ctrl_t'(setup_wdata_q);
 
     for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
       ctrl_word[p]      = '0;
@@ -384,7 +388,7 @@ module mln_apb_regs
       legal = weight_legal;
     end
     if (apb_paddr_i == REG_BUCKET) begin
-      legal = (bucket_write.depth != '0) && (bucket_write.refill_period != '0);
+      legal = (bucket_field.depth != '0) && (bucket_field.refill_period != '0);
     end
     if (apb_paddr_i == REG_SCRUB_INTERVAL) begin
       legal = apb_pwdata_i[15:0] != '0;
@@ -427,9 +431,9 @@ module mln_apb_regs
     if (!rst_ni) begin
       device_base_q <= DEVICE_BASE_RESET;
     end else if (global_write && (setup_addr_q == REG_DEV_BASE_LO)) begin
-      device_base_q[31:0] <= apb_pwdata_i;
+      device_base_q[31:0] <= setup_wdata_q;
     end else if (global_write && (setup_addr_q == REG_DEV_BASE_HI)) begin
-      device_base_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
+      device_base_q[ADDR_W-1:32] <= setup_wdata_q[ADDR_W-33:0];
     end
   end
 
@@ -437,9 +441,9 @@ module mln_apb_regs
     if (!rst_ni) begin
       device_mask_q <= DEVICE_MASK_RESET;
     end else if (global_write && (setup_addr_q == REG_DEV_MASK_LO)) begin
-      device_mask_q[31:0] <= apb_pwdata_i;
+      device_mask_q[31:0] <= setup_wdata_q;
     end else if (global_write && (setup_addr_q == REG_DEV_MASK_HI)) begin
-      device_mask_q[ADDR_W-1:32] <= apb_pwdata_i[ADDR_W-33:0];
+      device_mask_q[ADDR_W-1:32] <= setup_wdata_q[ADDR_W-33:0];
     end
   end
 
@@ -450,7 +454,7 @@ module mln_apb_regs
       end
     end else if (global_write && (setup_addr_q == REG_ARB_WEIGHT)) begin
       for (int unsigned p = 0; p < NUM_PAIRS; p++) begin
-        weight_q[p] <= apb_pwdata_i[4*p+:WEIGHT_W];
+        weight_q[p] <= setup_wdata_q[4*p+:WEIGHT_W];
       end
     end
   end
@@ -469,7 +473,7 @@ module mln_apb_regs
     if (!rst_ni) begin
       retry_window_q <= RETRY_WINDOW_RESET;
     end else if (global_write && (setup_addr_q == REG_RETRY_WINDOW)) begin
-      retry_window_q <= apb_pwdata_i[15:0];
+      retry_window_q <= setup_wdata_q[15:0];
     end
   end
 
@@ -477,7 +481,7 @@ module mln_apb_regs
     if (!rst_ni) begin
       scrub_interval_q <= SCRUB_INTERVAL_RESET;
     end else if (global_write && (setup_addr_q == REG_SCRUB_INTERVAL)) begin
-      scrub_interval_q <= apb_pwdata_i[15:0];
+      scrub_interval_q <= setup_wdata_q[15:0];
     end
   end
 
