@@ -242,3 +242,22 @@ if (ROLLBACK_EN) begin : g_golden_backdoor
   end
 end
 `endif
+
+// ============================================================================
+// APB hold checks
+// ============================================================================
+
+// The register block asserts that the requester holds PADDR, PWRITE, PSTRB
+// and PWDATA through the access phase. A test that breaks that rule on
+// purpose turns these two assertions off, and every other check stays on.
+task automatic backdoor_apb_hold_checks(bit on);
+`ifndef MLN_TB_NO_BACKDOOR
+  if (on) begin
+    $asserton(0, u_dut.u_fault_unit.u_apb_regs.u_checker.a_access_stable);
+    $asserton(0, u_dut.u_fault_unit.u_apb_regs.u_checker.a_write_data_stable);
+  end else begin
+    $assertoff(0, u_dut.u_fault_unit.u_apb_regs.u_checker.a_access_stable);
+    $assertoff(0, u_dut.u_fault_unit.u_apb_regs.u_checker.a_write_data_stable);
+  end
+`endif
+endtask
