@@ -418,6 +418,24 @@ Test                                      Checks                                
                                           pair and its clear releases it in the specified cycle,
                                           and block resets asserted in the access phase of a read
                                           and a write give the reset value and let the write act.
+``top_apb_back_to_back_<build>``          back-to-back transfers with no idle cycle, each write     exists
+                                          of a global or pair register followed by a read of it,
+                                          ``PAIR_CTRL`` resets, holds and clears with
+                                          ``PAIR_STATUS`` read right after, checked against an own
+                                          model of the register map and the idle pair states
+``top_apb_strobes_<build>``               every address of the map read and written with every      exists
+                                          PSTRB pattern, misaligned addresses, the unmapped gaps
+                                          and everything from 0x200 up, and illegal field values,
+                                          with PSLVERR and PRDATA checked in every access
+``top_apb_access_change_<build>``         PADDR, PWDATA, PSTRB or PWRITE changed in the access      fails
+                                          phase of a transfer, which must act as its setup phase
+                                          says. The register block's hold assertions are off in
+                                          this test.
+``top_apb_fault_traffic_<build>``         status, record and counter reads back to back across      exists
+                                          mismatch events of idle pairs, pops and clears with a
+                                          read right after, refused pops, restores, HELD and its
+                                          pair reset. Every cycle of ``irq_error_o`` and
+                                          ``irq_fatal_o`` equals the model.
 ``top_mismatch_storm``,                   a mismatch storm in pair 0, a few records after every     exists
 ``top_mismatch_storm_full``,              release, so that the pair reaches HELD every fourth
 ``top_mismatch_storm_busy``,              mismatch and is reset by software, while pairs 1 to 3
@@ -719,6 +737,11 @@ Test                                       Reason
 ``top_target_restart_120_stores_full``     which verified stores wait for AW or W behind other
                                            pairs' writes, which section 14 of the specification
                                            leaves out as AXI drain (145 and 146 cycles)
+``top_apb_access_change``,                 a write stores the PWDATA of its access phase, not
+``top_apb_access_change_rollback``,        of its setup phase as section 11 of the
+``top_apb_access_change_scrubber``,        specification says, and checks the field values of
+``top_apb_access_change_full``             the setup phase, so an ARB_WEIGHT with a weight of
+                                           0 is stored without PSLVERR
 =========================================  =====================================================
 
 8  Cover Points
