@@ -44,13 +44,6 @@ Test                                       Reason
 ``top_target_restart_120_stores``,         They count the drain cycles in which verified stores wait for
 ``top_target_restart_120_stores_full``     AW or W behind other pairs, which section 14 leaves out as AXI
                                            drain, and record restarts of 145 and 146 cycles (section 4).
-``top_apb_access_change`` and its          A write whose PWDATA changes between the setup and the access
-rollback, scrubber and full twins          phase stores the access-phase value, where section 11 of the
-                                           specification takes PWDATA in the setup phase. The field check
-                                           uses the setup-phase value, so an illegal ``ARB_WEIGHT`` (a weight
-                                           of 0) sent only in the access phase is stored without PSLVERR.
-                                           PADDR, PWRITE and PSTRB are taken in the setup phase. The case
-                                           needs a requester that breaks the APB4 hold rule.
 =========================================  ================================================================
 
 3  Missed Targets

@@ -427,7 +427,7 @@ Test                                      Checks                                
                                           PSTRB pattern, misaligned addresses, the unmapped gaps
                                           and everything from 0x200 up, and illegal field values,
                                           with PSLVERR and PRDATA checked in every access
-``top_apb_access_change_<build>``         PADDR, PWDATA, PSTRB or PWRITE changed in the access      fails
+``top_apb_access_change_<build>``         PADDR, PWDATA, PSTRB or PWRITE changed in the access      exists
                                           phase of a transfer, which must act as its setup phase
                                           says. The register block's hold assertions are off in
                                           this test.
@@ -737,11 +737,6 @@ Test                                       Reason
 ``top_target_restart_120_stores_full``     which verified stores wait for AW or W behind other
                                            pairs' writes, which section 14 of the specification
                                            leaves out as AXI drain (145 and 146 cycles)
-``top_apb_access_change``,                 a write stores the PWDATA of its access phase, not
-``top_apb_access_change_rollback``,        of its setup phase as section 11 of the
-``top_apb_access_change_scrubber``,        specification says, and checks the field values of
-``top_apb_access_change_full``             the setup phase, so an ARB_WEIGHT with a weight of
-                                           0 is stored without PSLVERR
 =========================================  =====================================================
 
 8  Cover Points
