@@ -83,6 +83,8 @@ unit_watch_t     unit_watches      [$];
 unit_read_t      unit_reads        [$];
 longint unsigned unit_clear_acts   [NUM_PAIRS][$];
 longint unsigned unit_pop_acts     [NUM_PAIRS][$];
+longint unsigned unit_store_raised [NUM_PAIRS][$];
+longint unsigned unit_b_cycles     [NUM_PAIRS][$];
 
 // Bus monitor
 logic [39:0]     unit_store_addr   [NUM_PAIRS][$];
@@ -122,6 +124,7 @@ function automatic void unit_reset_state();
     unit_clear_next[p] = 1'b0;
     unit_clear_acts[p].delete();
     unit_pop_acts[p].delete();
+    unit_store_raised[p].delete();
     for (int t = 0; t < UNIT_TYPES; t++) unit_count[p][t] = 0;
   end
 endfunction
@@ -142,6 +145,7 @@ endfunction
 function automatic void unit_bus_clear();
   for (int p = 0; p < NUM_PAIRS; p++) begin
     unit_store_addr[p].delete();
+    unit_b_cycles[p].delete();
     for (int k = 0; k < 4; k++) unit_read_failed[p][k] = 1'b0;
     unit_last_b[p]      = 0;
     unit_first_error[p] = 0;
@@ -342,6 +346,7 @@ function automatic void unit_step(longint unsigned k);
       mln_event_e kind;
       kind = raised[i].record.kind;
       unit_events_seen++;
+      if (raised[i].source == UNIT_STORE_SOURCE) unit_store_raised[p].push_back(k);
       if (kind == EVT_NONE) continue;
       if (unit_count[p][kind] < UNIT_COUNT_MAX) unit_count[p][kind]++;
       if (unit_queue[p].size() < UNIT_DEPTH) begin
@@ -393,6 +398,7 @@ function automatic void unit_bus_sample(longint unsigned k);
     pair           = 32'(axi_b.id[AXI_ID_W-1:AXI_KIND_W]);
     addr           = unit_store_addr[pair].size() > 0 ? unit_store_addr[pair].pop_front() : '0;
     unit_last_b[pair] = k;
+    unit_b_cycles[pair].push_back(k);
     if (axi_b.resp[1] === 1'b1) begin
       unit_store_errors[pair]++;
       if (unit_first_error[pair] == 0) unit_first_error[pair] = k;
