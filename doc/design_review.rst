@@ -336,3 +336,112 @@ this change. ``make test`` at commit ``b94f8a9``, which holds the RTL of this
 release, passed 270 of 272 tests, and the two that failed are the known
 failures of the known issues. The unit checks were added after that run, and
 the three AXI master unit tests pass with them.
+
+5.3  Timing Restructure of the Registers, Records, Cache and Comparator
+------------------------------------------------------------------------
+
+A later change restructured five units for timing and was meant to leave
+every port as specified. The APB4 register block decodes reads from the
+flop that drives PREADY and takes the address, the access checks and the
+error in the setup phase. The record queue writes its entries from landing
+registers, keeps its tail one-hot and splits each event counter into low and
+high bits with a registered carry. The fill slots of the instruction cache
+take a registered grant, the valid and PLRU bits take the pair clear from one
+flop per eight sets, and the scrubber picks the syndrome and tag of each
+finding from that finding's own flops. The skew stages and the result
+register of the lockstep comparator clear only their control and valid bits.
+
+A reviewer with no part in the change read the requirements, sections 10.2,
+10.3, 11 and 12 of the specification, the diff of the five units and their
+checkers against the released state (commit ``f308763``), and the consumers
+of the comparator's retire output. The AMBA APB protocol specification was
+not at hand, so its rules were taken as known in the field: PADDR, PWRITE,
+PWDATA and PSTRB are driven in the setup phase and stay stable to the end of
+the access phase, wait states included, and PSLVERR is sampled only in the
+last cycle of the access phase. The new sentence of section 11 follows these
+rules, so taking the write data in the setup phase is allowed.
+
+Each changed unit was compared with its released version by a formal
+comparison, both copies driven by the same free inputs from a reset, in
+scratch harnesses that were not kept. The results are given in the table
+below.
+
+==================  ====================================================  ===============================================
+Unit                Outputs compared, relaxation                          Result
+==================  ====================================================  ===============================================
+Record queue        head record, count and interrupt, none                equal in every cycle to a depth of 14 (bounded)
+Record counters     lost count and the 15 event counters, none            equal to a depth of 20 with the counters cut to
+                                                                          6 bits and the lost count to 4 bits, so that
+                                                                          saturation is reached (bounded)
+Register block      every output, with the reset synchronizer in front    equal to a depth of 16 (bounded). Induction of
+                    and the APB4 rules above as assumptions               depth 6 did not close, so it is no proof. A
+                                                                          control run without the stability rule failed
+                                                                          at step 3, as expected.
+Comparator          every output, the retire payload only while its       proved by induction of depth 8
+                    valid bit is set
+Fill slot           every output with the old state codes mapped to the   equal in the first 10 cycles (bounded)
+                    Gray code, the beat count not compared in IDLE and
+                    the row write payload only while valid
+==================  ====================================================  ===============================================
+
+The full-width counters were not compared, because that run had not passed
+step 14 after 20 minutes and was stopped. The cache top and the scrubber were
+read but not compared formally. The 55 register, cache and comparator unit
+tests and the top-level tests ``top_apb_reset``, ``top_compare_clear_fence``,
+``top_record_edges`` and ``top_record_saturation`` were run and passed. The
+whole test list, the proofs of the repository, lint, elaboration, coverage,
+mutants, synthesis and layout were not run.
+
+The review found no fault. The table below lists the cases that were worked
+through and what covers them.
+
+====  ==============================================  ========  ==============================================  ============================================
+Row   Failing case                                    Severity  Fix                                             Covered by
+====  ==============================================  ========  ==============================================  ============================================
+C1    An APB4 write whose PWDATA holds an illegal     none      None needed. The setup-phase decision equals    register block comparison,
+      weight, and back-to-back transfers. The                   the access-phase one of the released block      ``regs_errors``, ``regs_random_3``
+      check is made from PWDATA of the setup phase              under the APB4 rules. The setup flops load
+      and the write from PWDATA of the access                   only in a setup cycle, so an access always
+      phase. A second setup directly after an                   decodes its own setup, and PSLVERR is still
+      access phase must not change the first                    driven only with PSEL, PENABLE and PREADY
+      access.                                                   high.
+C2    A setup phase in the last reset cycle, an       none      None needed. The ready flop follows the         ``top_apb_reset`` and its three build twins,
+      access held through a reset, and a read in                synchronized reset cycle for cycle, because     ``regs_reset_held_read``, register block
+      the first cycle after reset (section 12.4).               both load the first stage under the same        comparison
+      The decode now takes the ready flop in place              reset, and the setup flops take no reset.
+      of the synchronized reset.
+C3    A counter read through APB while its carry is   none      None needed. The register view adds the carry   counter comparison, ``top_record_saturation``,
+      pending, a clear acting with a hit or with a              still held. A clear loads the hits of its own   ``regs_storm``
+      pending carry, and five hits of one type at               cycle and drops the carry. The full flag is
+      0xFFFE.                                                   set exactly when the sum passes 0xFFFF and
+                                                                then holds the counter.
+C4    Events that find the queue full in the cycle    none      None needed. The drops are registered and the   counter comparison, ``top_record_edges``,
+      of a clear, and drops past 255. The lost                  view shows their saturated sum in the cycle     ``top_record_storm``
+      count now adds the drops one cycle late.                  after the event, as section 10.2 requires.
+C5    Five sources report in one cycle with one       none      None needed. The landing map places events in   queue comparison, ``top_record_edges``,
+      free place and a pop acting, and software                 source order from the one-hot tail, and the     ``regs_records``
+      reads ``RECORD_W0`` in the next cycle, when               head read takes the landing register while
+      the pushed record is still in the landing                 its entry is being written.
+      register.
+C6    A fetch of a set in the cycle after the pair    none      None needed. Every copy of the clear flop       ``icache_fence``, ``icache_reset``,
+      clear, before the valid bits are written. The             loads in the same cycle, so every set clears    ``icache_invalidate_next``
+      clear now runs from 16 flops.                             at the same edge as before, one cycle after
+                                                                the clear. The clear cycle kills the lookup
+                                                                and the set reads of the next cycle see no
+                                                                valid way.
+C7    A grant that meets a flush, a clear or an       none      None needed. The slot reads as FILL in the      fill slot comparison, ``icache_fence``,
+      allocation in the next cycle. The slot takes              cycle after a grant met it in REQ without a     ``icache_pressure``
+      the grant one cycle late.                                 clear, as the released slot did, so a flushed
+                                                                slot still takes its beats, a cleared slot
+                                                                goes idle and no allocation is taken.
+C8    A second flagged way of one scrub finding is    none      None needed. The queued entry already holds     ``icache_scrub_two_ways``,
+      raised from the queue. The syndrome and tag               only the ways still to be raised, so its        ``icache_error_ways``
+      are picked by the first way of the entry.                 first way is the head way.
+C9    A fence or pair clear while the skew stages     none      None needed. Each payload moves with its valid  comparator comparison,
+      hold valid records, and a compare or commit               bit in the same stage, and no stage has an      ``top_compare_clear_fence``,
+      in the cycles after it. The payload is no                 enable, so a valid bit set after a clear        ``top_compare_idle_payload``
+      longer cleared.                                           carries the payload of its own cycle. The
+                                                                commit queue, store buffer and golden file
+                                                                read the retire record only with its valid
+                                                                bit.
+====  ==============================================  ========  ==============================================  ============================================
