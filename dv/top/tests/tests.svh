@@ -18,6 +18,7 @@
 `include "tests/tests_rollback_review.svh"
 `include "tests/tests_scrub.svh"
 `include "tests/tests_compare_records.svh"
+`include "tests/tests_ar_fence.svh"
 
 task automatic run_test(string name);
   bit found;
@@ -44,5 +45,6 @@ task automatic run_test(string name);
   if (!found) run_rollback_review_test(name, found);
   if (!found) run_scrub_test(name, found);
   if (!found) run_compare_records_test(name, found);
+  if (!found) run_ar_fence_test(name, found);
   if (!found) $fatal(1, "unknown test %s", name);
 endtask
