@@ -3,13 +3,24 @@
 // ============================================================================
 
 // verilog_format: off
-localparam int unsigned FENCE_EPISODES     = 48;
+localparam int unsigned FENCE_EPISODES     = 64;
 localparam int unsigned FENCE_MIN_RESET    = 8;
 localparam int unsigned FENCE_MIN_MISMATCH = 8;
 localparam int unsigned FENCE_MIN_OVERDRAW = 2;
 localparam int unsigned FENCE_MIN_AT_FENCE = 2;
 localparam int unsigned FENCE_MIN_HELD_AR  = 4;
 // verilog_format: on
+
+// A pair in RUN with a fetch of a line not yet brought, or an unread
+// device load, most likely has a read waiting at the arbiter
+function automatic bit fence_likely_waiting(int unsigned pair);
+  if (!offer_run[pair] || offer_latch[pair] != 0 || offer_restricted(pair, cycle)) return 1'b0;
+  if (offer_wait_any[pair] || (offer_load_waiting[pair] && !offer_load_read[pair])) return 1'b1;
+  foreach (offer_fetches[pair][i]) begin
+    if (!offer_clean[pair].exists(offer_fetches[pair][i].addr[ADDR_W-1:6])) return 1'b1;
+  end
+  return 1'b0;
+endfunction
 
 // ARREADY is held until reads queue, and then released in a chosen cycle.
 // The victim is the pair that the round-robin order gives the next grant
@@ -44,7 +55,7 @@ task automatic fence_episode();
     for (int step = 1; step <= NUM_PAIRS && victim < 0; step++) begin
       int q;
       q = (holder + step) % NUM_PAIRS;
-      if (offer_wait_any[q]) victim = q;
+      if (fence_likely_waiting(q)) victim = q;
     end
   end
   if (victim < 0) victim = holder;
@@ -61,11 +72,16 @@ task automatic fence_episode();
 
   // Fence from one cycle before the expected grant to three after it
   mismatch    = rng.chance(50);
-  offset      = rng.below(5);
-  now         = cycle;
-  handshake   = now + 6 + rng.below(3);
-  fence_at    = handshake + offset - 1;
+  offset      = rng.chance(40) ? 2 : rng.below(5);
   open_cycles = rng.chance(60) ? rng.range(1, 2) : 0;
+
+  // The holder's read is on AR until the handshake, and a later read of the
+  // victim waits on AR when ARREADY drops again at once
+  if (victim == holder && rng.chance(50)) offset = 0;
+  if (offset >= 3) open_cycles = 1;
+  now       = cycle;
+  handshake = now + 6 + rng.below(3);
+  fence_at  = handshake + offset - 1;
   if (mismatch) shadow_flips[victim].push_back(output_flip(fence_at - 2, 3'b001, 3'b000));
   fork
     begin
