@@ -23,6 +23,7 @@ task automatic test_ar_backpressure();
   mln_tb_program program_h[NUM_PAIRS];
   logic [ADDR_W-1:0] lines[$];
   bit running;
+  logic [31:0] weights;
 
   l2_read_errors.delete();
   for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -38,6 +39,12 @@ task automatic test_ar_backpressure();
            l2_ar_ready_pct, l2_ar_refuse_pct, l2_r_gap_pct);
   offer_default_windows();
   offer_start(program_h, 32'h0100_0008);
+
+  // Random weights, under which the four-grant bound still holds
+  weights = '0;
+  for (int p = 0; p < NUM_PAIRS; p++) weights[4*p+:3] = 3'(rng.range(1, 4));
+  $display("ARB_WEIGHT %h", weights);
+  reg_write(REG_ARB_WEIGHT, weights);
 
   running = 1'b1;
   fork

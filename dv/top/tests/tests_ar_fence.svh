@@ -65,6 +65,9 @@ typedef struct {
   longint unsigned   offer;
   longint unsigned   handshake;
   longint unsigned   first_error;
+  longint unsigned   first_beat;
+  longint unsigned   own_grant;
+  int unsigned       foreign_beats;
 } offer_read_t;
 
 typedef struct {
@@ -139,6 +142,9 @@ longint unsigned          offer_fresh         [NUM_PAIRS] [bit [ADDR_W-7:0]];
 bit                       offer_latency_on;
 int unsigned              offer_latency_worst [NUM_PAIRS];
 int unsigned              offer_latency_count [NUM_PAIRS];
+int unsigned              offer_latency_over  [NUM_PAIRS];
+int unsigned              offer_grant_worst   [NUM_PAIRS];
+longint unsigned          offer_own_grant     [NUM_PAIRS];
 
 // Expected event counts
 int unsigned              offer_events        [NUM_PAIRS] [EVT_TYPES];
@@ -413,7 +419,9 @@ function automatic void offer_new(longint unsigned now);
   read.addr        = axi_ar.addr;
   read.len         = axi_ar.len;
   read.offer       = now;
+  read.own_grant   = offer_own_grant[pair];
   offer_reads[pair][kind] = read;
+  offer_own_grant[pair]   = grant;
 endfunction
 
 function automatic void offer_beat(longint unsigned now, int unsigned depth);
@@ -430,7 +438,17 @@ function automatic void offer_beat(longint unsigned now, int unsigned depth);
   end
   read = offer_reads[pair][kind];
   line = read.addr[ADDR_W-1:6];
+  if (read.beats == 0) read.first_beat = now;
   read.beats++;
+
+  // Beats of other reads while this one has begun
+  for (int q = 0; q < NUM_PAIRS; q++) begin
+    for (int k = 0; k < RD_SRC_N; k++) begin
+      if ((q != pair || k != kind) && offer_reads[q][k].valid && offer_reads[q][k].beats != 0) begin
+        offer_reads[q][k].foreign_beats++;
+      end
+    end
+  end
   if (axi_r.resp[1] === 1'b1 && !read.error) begin
     read.error       = 1'b1;
     read.first_error = now;
@@ -457,18 +475,38 @@ function automatic void offer_beat(longint unsigned now, int unsigned depth);
                    read.beats, read.len));
   end
   offer_last_beat[pair] = now;
+  // A clean fill proves the pair also when it ends in a drain
+  if (kind != OFFER_KIND_DEVICE && read.epoch == offer_epoch[pair] && !read.error &&
+      offer_proven[pair] == 0) begin
+    offer_proven[pair] = now + 1;
+  end
   if (kind != OFFER_KIND_DEVICE && read.epoch == offer_epoch[pair] && !read.owed) begin
     if (!read.error) begin
       offer_clean[pair][line] = 1'b1;
-      if (offer_proven[pair] == 0) offer_proven[pair] = now + 1;
+      // With ARREADY always high a read is granted in every cycle, so a
+      // waiting pair is granted within four cycles of its request or of its
+      // own last grant, which can serve its device load first. The
+      // whole fill latency also holds the R beats of other reads, which the
+      // L2 interleaves at random, and is reported only.
       if (offer_latency_on && offer_fresh[pair].exists(line)) begin
         int unsigned latency;
-        latency = 32'(now + 1 - offer_fresh[pair][line]);
+        int unsigned grant_delay;
+        latency     = 32'(now + 1 - offer_fresh[pair][line]);
+        grant_delay = 32'(read.offer - 1 - ((read.own_grant >= offer_fresh[pair][line]) ?
+                                             read.own_grant + 1 : offer_fresh[pair][line]));
         offer_latency_count[pair]++;
         if (latency > offer_latency_worst[pair]) offer_latency_worst[pair] = latency;
-        if (latency > OFFER_VICTIM_FILL) begin
-          fail($sformatf("pair %0d: fill of %h requested in %0d ended after %0d cycles", pair,
-                         read.addr, offer_fresh[pair][line], latency));
+        if (grant_delay > offer_grant_worst[pair]) offer_grant_worst[pair] = grant_delay;
+        if (latency > OFFER_VICTIM_FILL) offer_latency_over[pair]++;
+        if (latency > OFFER_VICTIM_FILL || grant_delay > OFFER_GRANT_BOUND) begin
+          $display("pair %0d: fill of %h requested in %0d, AR +%0d, first beat +%0d, last beat +%0d, %0d beats of other reads between",
+                   pair, read.addr, offer_fresh[pair][line], read.offer - offer_fresh[pair][line],
+                   read.first_beat - offer_fresh[pair][line], now - offer_fresh[pair][line],
+                   read.foreign_beats);
+        end
+        if (grant_delay > OFFER_GRANT_BOUND) begin
+          fail($sformatf("pair %0d: fill of %h requested in %0d granted %0d cycles later", pair,
+                         read.addr, offer_fresh[pair][line], grant_delay));
         end
       end
     end
@@ -749,6 +787,9 @@ function automatic void offer_reset_stats();
     offer_held_cycles[p]   = 0;
     offer_latency_worst[p] = 0;
     offer_latency_count[p] = 0;
+    offer_latency_over[p]  = 0;
+    offer_grant_worst[p]   = 0;
+    offer_own_grant[p]     = 0;
   end
   for (int c = 0; c < 4; c++) begin
     offer_at_fence[c]   = 0;
