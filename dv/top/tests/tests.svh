@@ -20,6 +20,7 @@
 `include "tests/tests_compare_records.svh"
 `include "tests/test_apb_port.svh"
 `include "tests/tests_record_model.svh"
+`include "tests/tests_ar_fence.svh"
 
 task automatic run_test(string name);
   bit found;
@@ -48,5 +49,6 @@ task automatic run_test(string name);
   if (!found) run_compare_records_test(name, found);
   if (!found) run_apb_port_test(name, found);
   if (!found) run_record_model_test(name, found);
+  if (!found) run_ar_fence_test(name, found);
   if (!found) $fatal(1, "unknown test %s", name);
 endtask
