@@ -444,4 +444,19 @@ C9    A fence or pair clear while the skew stages     none      None needed. Eac
                                                                 commit queue, store buffer and golden file
                                                                 read the retire record only with its valid
                                                                 bit.
+C10   A write whose PWDATA changes between its    medium    The register block registers PWDATA in the      ``top_apb_access_change`` and its three
+      setup and access phases, found by the                     setup phase with the address and stores that    build twins
+      black-box APB tests after the review. The                 value, so a write always stores the value it
+      field check judged the setup-phase value and              was judged by.
+      the write stored the access-phase one, so an
+      ``ARB_WEIGHT`` holding a weight of 0 was
+      stored without PSLVERR. APB4 forbids the
+      change, but a register that steers the
+      arbiter must never hold an illegal value.
 ====  ==============================================  ========  ==============================================  ============================================
+
+Row C10 was found after the review and changes the register block again. The
+comparison of the register block in the table above was made before that
+change and was not repeated. The register unit tests and every ``top_apb``
+test pass on the changed block, and its layout and netlist proofs are those of
+the release figures.
