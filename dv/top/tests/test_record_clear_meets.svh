@@ -60,8 +60,16 @@ task automatic meet_event(int unsigned pair, int unsigned target, int command, i
   apb_write_at(pair_reg(pair, register), command == MEET_CLEAR ? CTRL_CLR_COUNTERS : 32'h0,
                access);
   unit_hold(pair);
-  apb_read_at(pair_reg(pair, UNIT_STORE_COUNTER), access + 2, data);
-  apb_read_at(pair_reg(pair, RECORD_STATUS), access + 4, data);
+
+  // A pop is followed at once by a queue read, because one more event can
+  // fill a place wrongly left empty in the pop cycle and hide the loss
+  if (command == MEET_POP) begin
+    apb_read_at(pair_reg(pair, RECORD_STATUS), access + 2, data);
+    apb_read_at(pair_reg(pair, UNIT_STORE_COUNTER), access + 4, data);
+  end else begin
+    apb_read_at(pair_reg(pair, UNIT_STORE_COUNTER), access + 2, data);
+    apb_read_at(pair_reg(pair, RECORD_STATUS), access + 4, data);
+  end
   apb_read_at(pair_reg(pair, UNIT_STORE_COUNTER), access + 6, data);
   apb_read_at(pair_reg(pair, RECORD_W0), access + 8, data);
   apb_read_at(pair_reg(pair, RECORD_W1), access + 10, data);
