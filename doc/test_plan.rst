@@ -549,6 +549,27 @@ Test                                      Checks                                
 ``top_record_saturation``                 65,541 failing stores: the store error counter reads      exists
                                           65,534, stays at 65,535, clears and counts again. The
                                           lost count stops at 255 and the first four records stay.
+``top_record_carry_sweep_<build>``        failing stores of one pair take the store error counter   exists
+                                          from zero across every power of two up to 32,768 and on
+                                          to 65,535, and the lost count across every power of two
+                                          up to 128 and on to 255. The register is read in every
+                                          cycle from two before to three after each crossing
+                                          shows. Every read and every cycle of ``irq_error_o``
+                                          equal a separate model of the fault unit.
+``top_record_clear_meets_<build>``        counter clears acting one cycle before, in, and one and   exists
+                                          two cycles after the cycle in which a pair's store error
+                                          count reaches each power of two up to 32,768, on every
+                                          pair, and clears and pops in the cycle of a record push,
+                                          a lost event and a pop on a full queue. Every command
+                                          must meet its event in the planned cycle, and the reads
+                                          around it equal the same model.
+``top_record_storm_all_<build>``          all four pairs raise store errors and failed prefetches   exists
+                                          with full queues while random reads, pops and clears run
+                                          on every pair. At 40 points a fetch mismatch is placed
+                                          on every running pair in one cycle, with one pair's
+                                          store error in that cycle and, on half of them, a pop or
+                                          a clear of that pair acting there. Reads and both
+                                          interrupt lines equal the same model in every cycle.
 ``top_program_all_<build>``,              four-build matrix: the program, random initial state,     exists
 ``top_program_all_quiet_<build>``,        pair reset, fill error, bit-flip, tag parity and target
 ``top_random_init_<build>``,              tests rerun with build rollback, scrubber and full. The
