@@ -167,6 +167,11 @@ Record queue timing                        Each event source of a pair lands in 
                                            register view. Both hold in the unit tests, the top tests and
                                            the netlist proofs, and add about 1,200 flops over the four
                                            pairs.
+Record order of a fill and a store error   No top-level test places a failed fill and a store error of one
+                                           pair in the same cycle, because the L2 model cannot hold a read
+                                           response for that. A planted fault that swaps their record order
+                                           was caught by ``top_record_storm_all`` on two of its four seeds
+                                           and missed on the other two and by ``top_record_storm``.
 APB read word                              The setup phase chooses the register, the write target, the
                                            write verdict and the error flag, so PADDR, PWRITE, PWDATA and
                                            PSTRB are taken in the setup phase. An access phase whose
