@@ -137,12 +137,12 @@ Unit layout budgets                        The port budgets of the unit runs com
                                            against these budgets.
 Hold buffers of the unit runs              Hold repair adds many buffers on registered inputs and outputs.
                                            The cache has 38,674 cells routed, close to the 40,000 cells
-                                           allowed for one run, and the fault unit 31,716, most of the
+                                           allowed for one run, and the fault unit 32,062, most of the
                                            added ones on the landing registers of its record queues, which
                                            its ports feed directly (make pnr).
 Unit layouts with little slack             The AXI master passes setup at WC by 0.7 ps, the cache by 1.3 ps
                                            and the pair controller by 5.0 ps. The fault unit passes hold at
-                                           BC by 6.3 ps. The R beats cross the AXI master unregistered,
+                                           BC by 7.4 ps. The R beats cross the AXI master unregistered,
                                            within a window of 40 ps at BC to 159 ps at WC between its port
                                            budgets, so any change to that path or to the repair settings
                                            can tip it (make pnr).
@@ -157,9 +157,9 @@ Read grant path timing                     A read is requested, chosen and grant
                                            16 or more register data or enable pins unbuffered, against 1
                                            before these changes, and its slack figures do not count their
                                            load. Its estimate of the layout counts those buffers as built
-                                           and leaves 51 ps to spare in the base build, 40 ps in the
-                                           rollback build and 36 ps in the scrubber and full builds
-                                           (make synth-builds).
+                                           and leaves 21 ps to spare in the base build, 38 ps in the
+                                           rollback build, 46 ps in the scrubber build and 9 ps in the
+                                           full build (make synth-builds).
 Record queue timing                        Each event source of a pair lands in a register before its
                                            record is written, and the head read takes a record still in
                                            that register, so a record is visible in the cycle after its

@@ -853,7 +853,7 @@ netlist without reset          the netlist's reset is held released from time ze
 ------------
 
 The table below gives the results of this release. Every run was made in a
-clean clone of commit ``5204307``, which holds the RTL and the synthesis and
+clean clone of commit ``97e252c``, which holds the RTL and the synthesis and
 layout inputs of this release. Run times are wall-clock times on the shared
 eight-core machine under load, with two threads for each proof, and vary by
 a factor of two between runs.
@@ -861,26 +861,26 @@ a factor of two between runs.
 =============================  =======================  ==============  ========  =====================================
 Run                            Netlist                  Cells           Run time  Result
 =============================  =======================  ==============  ========  =====================================
-equivalence of the top         full top, synthesized    197,090 and 72  94 s      proved, control rule off, every clock
+equivalence of the top         full top, synthesized    197,073 and 72  184 s     proved, control rule off, every clock
                                                         macros                    and clear pin traced
-equivalence, routed            ``mln_icache``           34,098          8 s       proved
+equivalence, routed            ``mln_icache``           34,098          9 s       proved
                                                         and 16 macros
-equivalence, routed            ``mln_golden_file``      15,385          4 s       proved
+equivalence, routed            ``mln_golden_file``      15,385          5 s       proved
                                                         and 2 macros
-equivalence, routed            ``mln_fault_unit``       30,695          7 s       proved
-equivalence, routed            ``mln_store_buffer``     9,966           6 s       proved
-equivalence, routed            ``mln_lockstep_cmp``     8,765           1 s       proved
-equivalence, routed            ``mln_commit_queue``     7,043           2 s       proved
-equivalence, routed            ``mln_axi_master``       6,316           1 s       proved
-equivalence, routed            ``mln_fill_arbiter``     2,407           1 s       proved
-equivalence, routed            ``mln_pair_ctrl``        735             0 s       proved
-equivalence, routed            ``mln_scrubber``         575             1 s       proved
-netlist ``program_all``        full top, synthesized    197,162 and 72  18 s      passed, 42,096 cycles, 42,230 checked
+equivalence, routed            ``mln_fault_unit``       31,041          14 s      proved
+equivalence, routed            ``mln_store_buffer``     9,966           7 s       proved
+equivalence, routed            ``mln_lockstep_cmp``     8,765           2 s       proved
+equivalence, routed            ``mln_commit_queue``     7,043           4 s       proved
+equivalence, routed            ``mln_axi_master``       6,316           3 s       proved
+equivalence, routed            ``mln_fill_arbiter``     2,407           2 s       proved
+equivalence, routed            ``mln_pair_ctrl``        735             2 s       proved
+equivalence, routed            ``mln_scrubber``         575             2 s       proved
+netlist ``program_all``        full top, synthesized    197,145 and 72  21 s      passed, 42,096 cycles, 42,230 checked
                                                         macros                    for unknown outputs
-netlist ``rollback_programs``  as above                 as above        16 s      passed, 33 rollbacks, 43,796 cycles
+netlist ``rollback_programs``  as above                 as above        22 s      passed, 33 rollbacks, 43,796 cycles
                                                                                   checked
-netlist ``reset_pair``         as above                 as above        20 s      passed, 60,604 cycles checked
-netlist without reset          as above                 as above        3 s       passed, unknown outputs reported in
+netlist ``reset_pair``         as above                 as above        32 s      passed, 60,604 cycles checked
+netlist without reset          as above                 as above        5 s       passed, unknown outputs reported in
                                                                                   all 1,993 cycles checked
 =============================  =======================  ==============  ========  =====================================
 
@@ -898,7 +898,7 @@ therefore not checked by that proof. In their place, ``make equiv-top`` traces
 every clock and clear pin of the netlist back through buffers and inverters
 (``scripts/netlist_controls.py``) and fails unless each clock pin reaches
 ``clk_i`` and each clear pin reaches ``rst_ni``, a constant, or a flop that
-only ``rst_ni`` clears. On this release all 45,419 clock pins reach ``clk_i``,
+only ``rst_ni`` clears. On this release all 45,451 clock pins reach ``clk_i``,
 22,196 clear pins reach ``u_reset_sync.last_q``, 4 reach ``rst_ni`` and the
 rest are tied. The unit proofs keep the rule, since no unit holds the
 synchronizer.

@@ -107,7 +107,7 @@ that produced it; the targets are the requirements' figures.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Clock | 575 MHz (1739 ps) at the slow corner, with 10% of the period (174 ps) left in synthesis | met with the margin in every build: base +282.3 ps, rollback +237.8 ps, scrubber +239.3 ps, full +205.2 ps, no endpoint below 174 ps; full build 197,162 cells, 85,168 um2 with macros | `make synth-builds` |
+| Clock | 575 MHz (1739 ps) at the slow corner, with 10% of the period (174 ps) left in synthesis | met with the margin in every build: base +254.4 ps, rollback +241.5 ps, scrubber +229.4 ps, full +250.2 ps, no endpoint below 174 ps; full build 197,145 cells, 85,176 um2 with macros | `make synth-builds` |
 | Fetch hit | one fetch per cycle, three-cycle latency | three cycles, back to back, in every build | `make test` (`top_target_hit_latency`, `top_target_hit_latency_full`) |
 | Single-bit data error on a hit, idle system | corrected instruction within 32 cycles | 25 to 26 cycles | `make test` (`top_target_corrected_32`) |
 | Mismatch to both cores restarted, AXI drain excluded | within 120 cycles | worst 93 cycles over 56 restarts in the rollback and full builds, also under random backpressure with the waits of verified stores for the write channel left out as AXI drain (up to 146 with them counted in, `top_target_restart_120_stores`), 91 to 93 with the scrubber at N = 1 | `make test` (`top_target_restart_120`, `top_target_restart_120_full`, `top_target_restart_120_busy`, `top_target_restart_120_busy_full`, `top_scrub_restart_120`) |
@@ -121,9 +121,9 @@ that produced it; the targets are the requirements' figures.
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
 | Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.0% of branches over 272 tests of the four builds in Verilator, all 24 cover points reached, in the last clean run before the timing restructure; not yet rerun on this RTL and its 290 tests | `make coverage` |
 | Mutants | every one caught, at most two waived | 52 rows in the run: 50 killed, 2 equivalent mutants waived with reasons; 7 rows left the run because RTL changes rewrote their lines. Every unit with logic holds two rows or more, except the SECDED encoder and the two tag parity units, which have one line of logic each | `make mutants` |
-| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners, at 575 MHz | all ten runs pass, every net routed with no DRC violation; the thinnest figures are setup at the slow corner of the AXI master (+0.7 ps), the cache (+1.3 ps) and the pair controller (+5.0 ps), and hold at the fast corner of the fault unit (+6.3 ps) | `make pnr` |
-| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 0 to 8 s each | `make equiv` |
-| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 197,090 cells, 94 s | `make equiv-top` |
+| Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners, at 575 MHz | all ten runs pass, every net routed with no DRC violation; the thinnest figures are setup at the slow corner of the AXI master (+0.7 ps), the cache (+1.3 ps) and the pair controller (+5.0 ps), and hold at the fast corner of the fault unit (+7.4 ps) | `make pnr` |
+| Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 2 to 14 s each | `make equiv` |
+| Equivalence of the synthesized full top | netlist equal to the RTL | proved with the checker's control rule off, every clock and clear pin traced to its source instead, 197,073 cells, 184 s | `make equiv-top` |
 | Netlist of the full top from x | a program test passes, every valid, ready, interrupt and core reset output known after reset | three tests pass on the synthesized netlist (`program_all`, `rollback_programs`, `reset_pair`), no unknown control output in 146,630 checked cycles (42,230, 43,796 and 60,604) | `make gate` |
 
 The units are laid out one by one, and the assembled top is not laid out.
