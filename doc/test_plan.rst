@@ -410,6 +410,21 @@ Test                                      Checks                                
                                           once clean. After each block reset AR stays low until
                                           pair 0's read four cycles after its release, and a read
                                           held on AR drops at the reset assertion.
+``top_ar_fence_<build>``                  A pair fenced by a software reset or a mismatch from one  exists
+                                          cycle before the expected grant of its waiting read to
+                                          three after, with ARREADY held so that its next read
+                                          waits on AR across the fence. No read of a pair leaves
+                                          outside RUN, and every AR of the other pairs carries its
+                                          own ID, address and attributes.
+``top_ar_backpressure_<build>``           Every AR field checked against a model of each pair's     exists
+                                          waiting reads while ARREADY is refused at random and held
+                                          long enough that all four pairs miss at once, with device
+                                          loads, fills and prefetches mixed and every R beat routed
+                                          to its own pair.
+``top_ar_storm_<build>``                  Every read of pair 0 fails on its first beat and its      exists
+                                          shadow faults at random, while pairs 1 to 3 run their
+                                          programs. Every fill of the other pairs from a fresh miss
+                                          is granted within the four-grant bound.
 ``top_apb_reset``,                        APB accesses set up in the cycles before and after the    exists
 ``top_apb_reset_rollback``,               block leaves reset and back to back after them, against
 ``top_apb_reset_scrubber``,               a register model with every PSLVERR cause. PREADY is low
