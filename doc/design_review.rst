@@ -336,3 +336,89 @@ this change. ``make test`` at commit ``b94f8a9``, which holds the RTL of this
 release, passed 270 of 272 tests, and the two that failed are the known
 failures of the known issues. The unit checks were added after that run, and
 the three AXI master unit tests pass with them.
+
+5.4  Timing Restructure of the Read Issue Path and the Store Buffer
+-------------------------------------------------------------------
+
+A later change moved logic off late paths without changing the ports. The
+read issue of the fill arbiter now carries the offer of every pair beside
+a one-hot choice, and the AR register of the AXI master holds all of them.
+The chosen read's ID, address and size are selected after the register, and
+its burst attributes are decoded from its kind. The arbiter keeps the order
+of its weighted choice in flops, and the master builds its AW and W registers
+from two copies each. The store buffer drives its write request, its
+device-load request and its events from flops.
+
+A reviewer with no part in the change read the diff from the released state
+(commit ``f308763``) of the package, the fill arbiter, the AXI master, the
+store buffer, their checkers, their unit testbenches and the changed proofs.
+The reviewer also read sections 3.3, 5, 7, 8 and 12 of the specification and
+the requirements on the store buffer and the AXI master. The released and the changed units were then compared by
+formal equivalence in Yosys and SymbiYosys, with both units fed the same
+inputs.
+
+* The fill arbiter and the AXI master were compared together, with every
+  output port required equal in every cycle after the first reset, also
+  while reset is asserted. No input was constrained. The comparison was
+  proven by k-induction at depth 3, with the internal state of the two
+  versions linked.
+* The store buffer was compared alone, in the base and rollback builds, with
+  every output required equal in every cycle after the first reset, also
+  while reset is asserted. The only relaxation is the payload of the write
+  request while its valid is low. The master takes that payload into its AW
+  and W registers with their valid low, so a difference can show only while
+  AWVALID and WVALID are low, where AXI4 gives the payload no meaning. The
+  inputs keep the contract of the store buffer proof. A data request and a
+  verify come only in RUN, a fence, clear or restore only outside it, a clear
+  or restore only while the buffer is not busy, and a data request only while
+  ``data_ready`` is high. The core also keeps rule 3 of section 3.3. Both
+  builds were proven by k-induction at depth 3.
+
+The comparisons were checked on planted faults in copies of the RTL. Eight
+faults were caught (the select of the wait counts, the last-granted pair, the
+AW cache select, the AR kind select, the busy mask and the held slot of the
+load offer, the base step of the store flag and the event address gate). A
+ninth, which assigned the AR pair number instead of ORing it, is equivalent
+under the one-hot choice and showed no difference in a bounded run of depth
+20. With neither the pair contract nor rule 3 the store buffer comparison
+fails at step 4, on a data request and a verify presented outside RUN, which
+the contract excludes. With the pair contract and without rule 3 a bounded run
+found no difference in the 14 cycles after the reset cycle in either build.
+It was stopped after 32 minutes while it checked the 15th, so longer
+sequences are not covered without rule 3.
+
+The changed proofs were read for weakening. The arbiter proof lost the lemmas
+of the turn and slack order flops, which no longer exist, and its burst lemma
+now constrains the weighted order flops. The pair lemma on the load request
+flop now holds only while no load is out, because the flop stays set in the
+cycle after its grant and the busy flag masks it there. New lemmas tie the
+load offer flop to the request flop and the store flag to the entries. The
+store buffer proof gained a check of the write request against its entry in
+both directions. No assumption was added, no property on a port was removed,
+and no proof mode or depth changed.
+
+No fault was found in the change, so this subsection has no rows of findings.
+The table below lists the checks that were run on the changed RTL.
+
+==============================================  ==========================================  ===========================
+Check                                           Scope                                       Result
+==============================================  ==========================================  ===========================
+Equivalence with the released state             fill arbiter and AXI master together,       proven (induction, depth 3)
+                                                every port, no assumption
+Equivalence with the released state             store buffer, base and rollback builds,     proven (induction, depth 3)
+                                                with the contract given above
+Equivalence without rule 3 of section 3.3       store buffer, base and rollback builds      no difference in 14 cycles
+``arbiter.sby``, ``pair_held.sby``,             unchanged modes and depths                  all seven pass
+``pair_ctrl.sby``, ``pair_fence.sby``,
+``pair_fence_rollback.sby``,
+``store_buffer.sby``,
+``store_buffer_rollback.sby``
+Unit tests of the arbiter, AXI master and       17 tests of the test list                   all pass
+store buffer
+Top and pair tests of device loads, store       14 tests of the test list                   all pass
+buffer and AR contention
+==============================================  ==========================================  ===========================
+
+Synthesis, layout, coverage and the full test list were not run. The changes
+of the same release to the APB registers, the fault records, the cache with
+its fill and scrub units, and the comparator were not part of this review.
