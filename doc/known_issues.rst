@@ -22,11 +22,12 @@ Layout of the assembled top            ``make pnr`` lays out the ten units one b
                                        ``mln_pair`` and the top (1,672 flops of the shadow delay
                                        lines, port gating and the reset synchronizer) are in no
                                        layout run.
-Review of the timing restructure       The changes to the read issue interface, the APB decode, the
-                                       record queues, the comparator clears, the cache fill slots
-                                       and the store buffer requests had no completed independent
-                                       review. They are covered by the unit and top tests, the 16
-                                       proofs and the netlist proofs only.
+Comparison of the timing restructure   Sections 5.3 and 5.4 of the design review compare each
+                                       changed unit with its released version. The register block
+                                       was compared to a depth of 16 cycles before its write data
+                                       moved to the setup phase and not after, the record counters
+                                       only at reduced width, and the cache top and the scrubber
+                                       were read but not compared.
 Scrubber proof at the shipped size     the sweep bound is proved at 4 rows and 3 golden words,
                                        not at 256 rows and 81 words. The scrubber uses its size
                                        only in the compares for the last row and target.
