@@ -147,7 +147,7 @@ task automatic test_record_clear_meets();
       int unsigned pair;
       pair = (k + offset + 1) % NUM_PAIRS;
       if (offset == 0 && k % 2 == 1) unit_drain(pair);
-      meet_event(pair, 1 << k, MEET_CLEAR, offset, $sformatf("clear at %0d%+0d", 1 << k, offset));
+      meet_event(pair, 1 << k, MEET_CLEAR, offset, $sformatf("clear at %0d%s%0d", 1 << k, (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset));
     end
     $display("clears around %0d done at cycle %0d", 1 << k, cycle);
   end
