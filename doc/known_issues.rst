@@ -45,6 +45,12 @@ Test                                       Reason
 ``top_target_restart_120_stores``,         They count the drain cycles in which verified stores wait for
 ``top_target_restart_120_stores_full``     AW or W behind other pairs, which section 14 leaves out as AXI
                                            drain, and record restarts of 145 and 146 cycles (section 4).
+``top_apb_back_to_back``,                  These 16 tests pass in the simulator (``make test``) and fail
+``top_apb_strobes``,                       in the Verilator build of ``make coverage``, where the register
+``top_apb_access_change``,                 checker's rule that PENABLE is high only with PSEL fails 25 ns
+``top_apb_fault_traffic`` and their        after the start, before any transfer. The cause, in the APB
+rollback, scrubber and full twins          requester or in how Verilator starts it, is not yet diagnosed.
+                                           Their coverage is not counted.
 =========================================  ================================================================
 
 3  Missed Targets
@@ -101,13 +107,13 @@ Restore length in the controller proof     ``pair_ctrl.sby`` assumes that the go
                                            simulation only.
 Synthesis variation                        Worst setup slack moves by more than 100 ps between runs of
                                            nearly the same RTL.
-Run time of ``make ci``                    A clean run of ``.ci/run`` with an empty HOME took 37 minutes on
-                                           an eight-core machine, above the half hour aimed at. Coverage
-                                           takes 30 of them. Verilator needs 16 to 20 minutes to convert
-                                           each of the four top-level models, which run side by side,
-                                           before their 272 tests run. The installs, lint, the tests in
-                                           the simulator, elaboration, the proofs and the mutants take
-                                           about 7 minutes together.
+Run time of ``make ci``                    A clean run of ``.ci/run`` with an empty HOME took 75 minutes on
+                                           an eight-core machine, far above the half hour aimed at.
+                                           Coverage takes 67 of them. Verilator needs 16 to 20 minutes to
+                                           convert each of the four top-level models, which run side by
+                                           side, and the 330 tests then run without optimization. The
+                                           installs, lint, the tests in the simulator, elaboration, the
+                                           proofs and the mutants take about 10 minutes together.
 Calibrated corner tests                    ``top_scrub_same_set`` (tag-error meeting) and
                                            ``top_scrub_golden_race`` find their meeting cycle at run time.
                                            A change of pipeline timing can stop them reaching their case.

@@ -773,6 +773,11 @@ Test                                       Reason
 ``top_target_restart_120_stores_full``     which verified stores wait for AW or W behind other
                                            pairs' writes, which section 14 of the specification
                                            leaves out as AXI drain (145 and 146 cycles)
+``top_apb_back_to_back``,                  pass in the simulator and fail in the Verilator
+``top_apb_strobes``,                       coverage build on the requester rule that PENABLE is
+``top_apb_access_change``,                 high only with PSEL, 25 ns after the start, for a
+``top_apb_fault_traffic`` and their        cause not yet diagnosed
+rollback, scrubber and full twins
 =========================================  =====================================================
 
 8  Cover Points

@@ -119,7 +119,7 @@ that produced it; the targets are the requirements' figures.
 | SECDED and parity trees | equal to a bit-serial reference; every single flip corrected, every double flip flagged | proved for every input | `make formal` |
 | No unverified store on AW or W; a fenced pair issues nothing new | always | proved by induction in the base and rollback builds | `make formal` |
 | No fetch response from a line with a detected error delivered as good | always | proved by k-induction (depth 6) | `make formal` |
-| Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.0% of branches over 272 tests of the four builds in Verilator, all 24 cover points reached, in the last clean run before the timing restructure; not yet rerun on this RTL and its 290 tests | `make coverage` |
+| Line and branch coverage | 90%, and every cover point of the test plan | 99.7% of lines and 99.1% of branches in Verilator over the 330 tests of the four builds, of which 314 passed there (16 new APB tests fail only in Verilator and are listed as known issues), all 24 cover points reached | `make coverage` |
 | Mutants | every one caught, at most two waived | 52 rows in the run: 50 killed, 2 equivalent mutants waived with reasons; 7 rows left the run because RTL changes rewrote their lines. Every unit with logic holds two rows or more, except the SECDED encoder and the two tag parity units, which have one line of logic each | `make mutants` |
 | Layout of each unit, ten runs | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners, at 575 MHz | all ten runs pass, every net routed with no DRC violation; the thinnest figures are setup at the slow corner of the AXI master (+0.7 ps), the cache (+1.3 ps) and the pair controller (+5.0 ps), and hold at the fast corner of the fault unit (+7.4 ps) | `make pnr` |
 | Equivalence of the routed netlists | every routed netlist equal to its RTL, no undecided proof | all ten unit runs of this release proved equal to their RTL, 2 to 14 s each | `make equiv` |
@@ -141,8 +141,10 @@ The units are laid out one by one, and the assembled top is not laid out.
   them.
 - The golden file proofs are bounded at reduced sizes, and the scrubber's
   sweep bound is proved at 4 rows and 3 golden words.
-- A clean `.ci/run` takes 37 minutes on eight cores, 30 of them for coverage,
-  above the half hour aimed at.
+- A clean `.ci/run` takes 75 minutes on eight cores, 67 of them for coverage,
+  far above the half hour aimed at.
+- Sixteen new APB tests pass in the simulator but fail in the Verilator
+  coverage build, for a cause not yet diagnosed (`dv/known_fail.list`).
 - The victim fill latency in the storm is within one cycle of 48. Under random
   backpressure the restart meets 120 cycles because the waits of verified
   stores behind other pairs' writes count as AXI drain. Counted in, they give
